@@ -46,7 +46,9 @@ first and last symbol, a 64-entry descriptor list and a 64-word snapshot. It
 is taken by the planner in pass 1 (the lowest-indexed free one) and freed by
 the scheduler when its window is closed, its plan is committed and it has
 received one verdict per decode. A committed context with no decodes is
-cancelled instead, which also frees any LLR buffer already bound to it.
+cancelled instead, which also frees any LLR buffer already bound to it. The scheduler releases
+a cancelled context at once, and ``kpd_llrbuf`` sends no further progress for
+it.
 
 The descriptor RAM holds 32 contexts of 64 entries (address
 ``cell x 512 + ctx x 64 + entry``). C-RNTI-class decodes fill a context from
@@ -67,6 +69,8 @@ scheduler and ``kpd_crc`` each keep their own copy, written together.
      - [9:0] frame, [16:10] slot, [18:17] BWP, [21:19] mu.
    * - 1
      - [15:0] scrambling C-RNTI (the lowest-indexed valid RNTI of type 0, or 0).
+   * - 2
+     - [3:0] window first symbol, [7:4] window last symbol.
    * - 4 + s
      - DCI size ``s``, as in the configuration RAM. Entry 3 reads 0 when the size budget dropped it.
    * - 8 + n

@@ -108,6 +108,7 @@
 `define KPD_SNAP_ADDR_W      11
 `define KPD_SW_HEADER        6'd0
 `define KPD_SW_CRNTI         6'd1
+`define KPD_SW_WINDOW        6'd2
 `define KPD_SW_SIZE          6'd4
 `define KPD_SW_SET           6'd8
 `define KPD_SW_CORESET       6'd20
