@@ -1,0 +1,11 @@
+rtl/common/kpd_ram_sp.v
+rtl/common/kpd_fifo.v
+rtl/cfg/kpd_cfg.v
+rtl/plan/kpd_plan.v
+rtl/llrbuf/kpd_llrbuf.v
+rtl/sched/kpd_sched.v
+rtl/gather/kpd_gather.v
+rtl/rr/kpd_rr.v
+rtl/scl/kpd_scl.v
+rtl/crc/kpd_crc.v
+rtl/top/kpd_top.v
