@@ -7,5 +7,7 @@ rtl/sched/kpd_sched.v
 rtl/gather/kpd_gather.v
 rtl/rr/kpd_rr.v
 rtl/scl/kpd_scl.v
+rtl/crc/kpd_crc_path.v
+rtl/crc/kpd_crc_out.v
 rtl/crc/kpd_crc.v
 rtl/top/kpd_top.v
