@@ -1,10 +1,17 @@
 rtl/common/kpd_ram_sp.v
 rtl/common/kpd_fifo.v
 rtl/cfg/kpd_cfg.v
+rtl/plan/kpd_plan_div.v
+rtl/plan/kpd_plan_cam.v
+rtl/plan/kpd_plan_pass1.v
+rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan.v
 rtl/llrbuf/kpd_llrbuf.v
 rtl/sched/kpd_sched.v
+rtl/gather/kpd_gold.v
+rtl/gather/kpd_gather_map.v
 rtl/gather/kpd_gather.v
+rtl/rr/kpd_rr_frozen.v
 rtl/rr/kpd_rr.v
 rtl/scl/kpd_scl.v
 rtl/crc/kpd_crc_path.v

@@ -1,0 +1,129 @@
+// Bound checks of the planner: handshakes, context ownership and limits
+`include "kpd_defs.vh"
+
+module kpd_plan_checker (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     m_win_valid,
+    input wire                     m_win_ready,
+    input wire [  `KPD_CELL_W-1:0] m_win_cell,
+    input wire [   `KPD_CTX_W-1:0] m_win_ctx,
+    input wire [  `KPD_SLOT_W-1:0] m_win_slot,
+    input wire [   `KPD_SYM_W-1:0] m_win_first_sym,
+    input wire [   `KPD_SYM_W-1:0] m_win_last_sym,
+    input wire                     m_commit_valid,
+    input wire                     m_commit_ready,
+    input wire [  `KPD_CELL_W-1:0] m_commit_cell,
+    input wire [   `KPD_CTX_W-1:0] m_commit_ctx,
+    input wire [              6:0] m_commit_c_count,
+    input wire [              6:0] m_commit_s_count,
+    input wire                     ctx_release_valid,
+    input wire [`KPD_CTX_ID_W-1:0] ctx_release_id,
+    input wire [              6:0] dec_count,
+    input wire [              8:0] cce_count,
+    input wire [              5:0] m_limit,
+    input wire [              7:0] c_limit,
+    input wire                     pass2_busy,
+    input wire [             27:0] c_counts,
+    input wire [             27:0] s_counts
+);
+
+  reg  [31:0] free_shadow;
+  wire [ 4:0] win_id = {m_win_cell, m_win_ctx};
+  wire [ 4:0] commit_id = {m_commit_cell, m_commit_ctx};
+
+  // contexts taken at publish and freed by a release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_shadow <= 32'hffffffff;
+    end else begin
+      if (m_win_valid && m_win_ready) free_shadow[win_id] <= 1'b0;
+      if (ctx_release_valid) free_shadow[ctx_release_id] <= 1'b1;
+    end
+  end
+
+  // window channel
+  win_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_win_valid && !m_win_ready |=> m_win_valid && $stable(
+      m_win_cell
+  ) && $stable(
+      m_win_ctx
+  ) && $stable(
+      m_win_slot
+  ) && $stable(
+      m_win_first_sym
+  ) && $stable(
+      m_win_last_sym
+  ));
+
+  win_ctx_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_win_valid |-> free_shadow[win_id]);
+
+  win_symbols :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_win_valid |-> m_win_first_sym <= m_win_last_sym && m_win_last_sym <= 4'd13 &&
+      m_win_last_sym <= m_win_first_sym + 4'd2);
+
+  // commit channel
+  commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_commit_valid && !m_commit_ready |=> m_commit_valid && $stable(
+      m_commit_cell
+  ) && $stable(
+      m_commit_ctx
+  ) && $stable(
+      m_commit_c_count
+  ) && $stable(
+      m_commit_s_count
+  ));
+
+  commit_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_commit_valid |-> !free_shadow[commit_id]);
+
+  commit_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_commit_valid |-> ({1'b0, m_commit_c_count} + {1'b0, m_commit_s_count}) <= 8'd64);
+
+  // limits of the cell in pass 2
+  decode_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pass2_busy |-> dec_count <= {1'b0, m_limit});
+
+  cce_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pass2_busy |-> cce_count <= {1'b0, c_limit});
+
+  context_lists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ({1'b0, c_counts[6:0]} + {1'b0, s_counts[6:0]} <= 8'd64) &&
+    ({1'b0, c_counts[13:7]} + {1'b0, s_counts[13:7]} <= 8'd64) &&
+    ({1'b0, c_counts[20:14]} + {1'b0, s_counts[20:14]} <= 8'd64) &&
+    ({1'b0, c_counts[27:21]} + {1'b0, s_counts[27:21]} <= 8'd64));
+
+endmodule
+
+bind kpd_plan kpd_plan_checker u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_win_valid      (m_win_valid),
+    .m_win_ready      (m_win_ready),
+    .m_win_cell       (m_win_cell),
+    .m_win_ctx        (m_win_ctx),
+    .m_win_slot       (m_win_slot),
+    .m_win_first_sym  (m_win_first_sym),
+    .m_win_last_sym   (m_win_last_sym),
+    .m_commit_valid   (m_commit_valid),
+    .m_commit_ready   (m_commit_ready),
+    .m_commit_cell    (m_commit_cell),
+    .m_commit_ctx     (m_commit_ctx),
+    .m_commit_c_count (m_commit_c_count),
+    .m_commit_s_count (m_commit_s_count),
+    .ctx_release_valid(ctx_release_valid),
+    .ctx_release_id   (ctx_release_id),
+    .dec_count        (u_pass2.dec_count_reg),
+    .cce_count        (u_pass2.cce_count_reg),
+    .m_limit          (u_pass2.m_limit_reg),
+    .c_limit          (u_pass2.c_limit_reg),
+    .pass2_busy       (p2_busy),
+    .c_counts         (u_pass2.c_count_reg),
+    .s_counts         (u_pass2.s_count_reg)
+);

@@ -1,0 +1,272 @@
+// Testbench of the planner: configuration RAM model, request driver and log
+`timescale 1ns / 1ps
+`include "kpd_defs.vh"
+
+module tb_plan;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  reg [31:0] cfg_mem[0:1023];
+  reg plan_req_valid;
+  wire plan_req_ready;
+  reg [3:0] plan_req_cells;
+  reg [39:0] plan_req_frame;
+  reg [27:0] plan_req_slot;
+  reg [7:0] plan_req_bwp;
+  wire act_rd_en;
+  wire [9:0] act_rd_addr;
+  reg [31:0] act_rd_data;
+  reg [3:0] cfg_cell_primary;
+  reg [7:0] cfg_cell_band;
+  reg [23:0] cfg_m_max;
+  reg [31:0] cfg_c_max;
+  reg [4:0] cfg_n_cap;
+  reg [15:0] cfg_n_cells;
+  wire [3:0] pass1_busy;
+  wire win_valid;
+  reg win_ready;
+  wire [1:0] win_cell;
+  wire [2:0] win_ctx;
+  wire [6:0] win_slot;
+  wire [3:0] win_first;
+  wire [3:0] win_last;
+  wire commit_valid;
+  reg commit_ready;
+  wire [1:0] commit_cell;
+  wire [2:0] commit_ctx;
+  wire [6:0] commit_c;
+  wire [6:0] commit_s;
+  wire desc_wr_en;
+  wire [10:0] desc_wr_addr;
+  wire [63:0] desc_wr_data;
+  wire snap_wr_en;
+  wire [10:0] snap_wr_addr;
+  wire [31:0] snap_wr_data;
+  reg release_valid;
+  reg [4:0] release_id;
+  wire [15:0] err_event;
+
+  kpd_plan u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .plan_req_valid   (plan_req_valid),
+      .plan_req_ready   (plan_req_ready),
+      .plan_req_cells   (plan_req_cells),
+      .plan_req_frame   (plan_req_frame),
+      .plan_req_slot    (plan_req_slot),
+      .plan_req_bwp     (plan_req_bwp),
+      .act_rd_en        (act_rd_en),
+      .act_rd_addr      (act_rd_addr),
+      .act_rd_data      (act_rd_data),
+      .cfg_cell_primary (cfg_cell_primary),
+      .cfg_cell_band    (cfg_cell_band),
+      .cfg_m_max        (cfg_m_max),
+      .cfg_c_max        (cfg_c_max),
+      .cfg_n_cap        (cfg_n_cap),
+      .cfg_n_cells      (cfg_n_cells),
+      .pass1_busy       (pass1_busy),
+      .m_win_valid      (win_valid),
+      .m_win_ready      (win_ready),
+      .m_win_cell       (win_cell),
+      .m_win_ctx        (win_ctx),
+      .m_win_slot       (win_slot),
+      .m_win_first_sym  (win_first),
+      .m_win_last_sym   (win_last),
+      .m_commit_valid   (commit_valid),
+      .m_commit_ready   (commit_ready),
+      .m_commit_cell    (commit_cell),
+      .m_commit_ctx     (commit_ctx),
+      .m_commit_c_count (commit_c),
+      .m_commit_s_count (commit_s),
+      .desc_wr_en       (desc_wr_en),
+      .desc_wr_addr     (desc_wr_addr),
+      .desc_wr_data     (desc_wr_data),
+      .snap_wr_en       (snap_wr_en),
+      .snap_wr_addr     (snap_wr_addr),
+      .snap_wr_data     (snap_wr_data),
+      .ctx_release_valid(release_valid),
+      .ctx_release_id   (release_id),
+      .err_event        (err_event)
+  );
+
+  // active bank, data one cycle after the enable
+  always @(posedge clk) if (act_rd_en) act_rd_data <= cfg_mem[act_rd_addr];
+
+  string case_dir;
+  integer fd_stim;
+  integer fd_log;
+  integer burst;
+  integer release_policy;
+  integer ready_pct;
+  integer seed;
+  integer nreq;
+  integer cycle = 0;
+  integer quiet = 0;
+  integer first_win_cycle = -1;
+  integer last_win_cycle = 0;
+  integer req_cycle = 0;
+  reg [3:0] req_cells_mem[0:15];
+  reg [39:0] req_frame_mem[0:15];
+  reg [27:0] req_slot_mem[0:15];
+  reg [7:0] req_bwp_mem[0:15];
+  reg [4:0] release_queue[$];
+  integer i;
+  integer bit_index;
+  integer code;
+  integer primary, band, m0, m1, m2, m3, c0, c1, c2, c3, cap, n0, n1, n2, n3;
+  integer cells, f0, f1, f2, f3, s0, s1, s2, s3, b0, b1, b2, b3;
+
+  // log of everything the planner produces
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (win_valid && win_ready) begin
+        $fdisplay(fd_log, "W %0d %0d %0d %0d %0d", win_cell, win_ctx, win_slot, win_first,
+                  win_last);
+        if (first_win_cycle < 0) first_win_cycle = cycle;
+        last_win_cycle = cycle;
+      end
+      if (commit_valid && commit_ready) begin
+        $fdisplay(fd_log, "C %0d %0d %0d %0d", commit_cell, commit_ctx, commit_c, commit_s);
+        if (release_policy != 0) release_queue.push_back({commit_cell, commit_ctx});
+      end
+      if (desc_wr_en) $fdisplay(fd_log, "D %0d %016x", desc_wr_addr, desc_wr_data);
+      if (snap_wr_en) $fdisplay(fd_log, "S %0d %08x", snap_wr_addr, snap_wr_data);
+      for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1)
+      if (err_event[bit_index]) $fdisplay(fd_log, "E %0d", bit_index);
+    end
+  end
+
+  // random backpressure and releases
+  always @(posedge clk) begin
+    win_ready <= ($urandom % 100) < ready_pct;
+    commit_ready <= ($urandom % 100) < ready_pct;
+    release_valid <= 1'b0;
+    if (release_queue.size() > 0 && ($urandom % 4) == 0) begin
+      release_valid <= 1'b1;
+      release_id <= release_queue.pop_front();
+    end
+  end
+
+  wire dut_idle = (u_dut.state_reg == 2'd0) && !u_dut.req_valid && !u_dut.p2q_valid &&
+      !plan_req_valid && (release_queue.size() == 0) && !commit_valid && !win_valid;
+
+  task automatic wait_idle;
+    begin
+      quiet = 0;
+      while (quiet < 20) begin
+        @(posedge clk);
+        if (dut_idle) quiet = quiet + 1;
+        else quiet = 0;
+        if (cycle > 2000000) begin
+          $display("TIMEOUT");
+          $finish;
+        end
+      end
+    end
+  endtask
+
+  task automatic send(input integer r);
+    begin
+      plan_req_valid <= 1'b1;
+      plan_req_cells <= req_cells_mem[r];
+      plan_req_frame <= req_frame_mem[r];
+      plan_req_slot  <= req_slot_mem[r];
+      plan_req_bwp   <= req_bwp_mem[r];
+      @(posedge clk);
+      while (!plan_req_ready) @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      $display("no case");
+      $finish;
+    end
+    $readmemh({case_dir, "/cfg.hex"}, cfg_mem);
+    fd_stim = $fopen({case_dir, "/stim.txt"}, "r");
+    fd_log = $fopen({case_dir, "/rtl.log"}, "w");
+    code = $fscanf(
+        fd_stim,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        primary,
+        band,
+        m0,
+        m1,
+        m2,
+        m3,
+        c0,
+        c1,
+        c2,
+        c3,
+        cap,
+        n0,
+        n1,
+        n2,
+        n3,
+        burst,
+        release_policy,
+        ready_pct,
+        seed,
+        nreq
+    );
+    for (i = 0; i < nreq; i = i + 1) begin
+      code = $fscanf(
+          fd_stim,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          cells,
+          f0,
+          f1,
+          f2,
+          f3,
+          s0,
+          s1,
+          s2,
+          s3,
+          b0,
+          b1,
+          b2,
+          b3
+      );
+      req_cells_mem[i] = cells[3:0];
+      req_frame_mem[i] = {f3[9:0], f2[9:0], f1[9:0], f0[9:0]};
+      req_slot_mem[i] = {s3[6:0], s2[6:0], s1[6:0], s0[6:0]};
+      req_bwp_mem[i] = {b3[1:0], b2[1:0], b1[1:0], b0[1:0]};
+    end
+    code = $urandom(seed);
+    cfg_cell_primary = primary[3:0];
+    cfg_cell_band = band[7:0];
+    cfg_m_max = {m3[5:0], m2[5:0], m1[5:0], m0[5:0]};
+    cfg_c_max = {c3[7:0], c2[7:0], c1[7:0], c0[7:0]};
+    cfg_n_cap = cap[4:0];
+    cfg_n_cells = {n3[3:0], n2[3:0], n1[3:0], n0[3:0]};
+    plan_req_valid = 1'b0;
+    plan_req_cells = 4'd0;
+    plan_req_frame = 40'd0;
+    plan_req_slot = 28'd0;
+    plan_req_bwp = 8'd0;
+    release_valid = 1'b0;
+    release_id = 5'd0;
+    win_ready = 1'b0;
+    commit_ready = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    req_cycle = cycle;
+    for (i = 0; i < nreq; i = i + 1) begin
+      send(i);
+      if (burst == 0) begin
+        plan_req_valid <= 1'b0;
+        wait_idle();
+      end
+    end
+    plan_req_valid <= 1'b0;
+    wait_idle();
+    $fdisplay(fd_log, "T %0d", last_win_cycle - req_cycle);
+    $fclose(fd_log);
+    $finish;
+  end
+
+endmodule
