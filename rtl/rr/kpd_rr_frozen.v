@@ -1,0 +1,266 @@
+// Code length, rate-matching mode and information set of one candidate
+//
+// A start pulse with K and the AL sets N, the mode and the bounds of the
+// rate-matching set over two cycles. We then walk the reliability rows from
+// the most reliable end, 16 positions a cycle, and keep the first K positions
+// below N that are outside the rate-matching set. The walk always takes all
+// 32 rows, so the information set is complete 37 cycles after the start.
+`include "kpd_defs.vh"
+
+module kpd_rr_frozen (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   start,
+    input  wire [   `KPD_K_W-1:0] k,
+    input  wire [            2:0] al,
+    output wire [`KPD_NLOG_W-1:0] nlog,
+    output wire                   repeat_mode,
+    output wire                   puncture_mode,
+    output wire [           10:0] e_len,
+    output wire [            9:0] skip_len,
+    output wire                   done,
+    output wire [  `KPD_NMAX-1:0] info
+);
+
+  `include "kpd_tab_reliability.vh"
+  `include "kpd_tab_subblock.vh"
+
+  localparam ROWS = 32;
+  localparam ROW_POS = 16;
+  localparam POS_W = 9;
+
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_PARAM = 2'd1;
+  localparam [1:0] W_WALK = 2'd2;
+  localparam [1:0] W_DRAIN = 2'd3;
+
+  integer idx;
+
+  // inverse of the sub-block pattern
+  function [4:0] pattern_inverse;
+    input [4:0] block;
+    integer b;
+    begin
+      pattern_inverse = 5'd0;
+      for (b = 0; b < 32; b = b + 1) begin
+        if (kpd_tab_subblock(b[4:0]) == block) pattern_inverse = b[4:0];
+      end
+    end
+  endfunction
+
+  // sub-block of a position, shift = log2 N - 5
+  function [4:0] pos_shifted;
+    input [8:0] value;
+    input [2:0] shift;
+    begin
+      case (shift)
+        3'd0:    pos_shifted = value[4:0];
+        3'd1:    pos_shifted = value[5:1];
+        3'd2:    pos_shifted = value[6:2];
+        3'd3:    pos_shifted = value[7:3];
+        default: pos_shifted = value[8:4];
+      endcase
+    end
+  endfunction
+
+  function [3:0] ceil_log2;
+    input [10:0] value;
+    integer b;
+    begin
+      ceil_log2 = 4'd0;
+      for (b = 0; b < 11; b = b + 1) begin
+        if ((value - 11'd1) >> b != 11'd0) ceil_log2 = b[3:0] + 4'd1;
+      end
+    end
+  endfunction
+
+  reg  [          1:0] state_reg;
+  reg  [ `KPD_K_W-1:0] k_reg;
+  reg  [         10:0] e_reg;
+  reg  [          3:0] n_reg;
+  reg                  repeat_reg;
+  reg                  puncture_reg;
+  reg  [          9:0] skip_reg;
+  reg  [          9:0] t_reg;
+  reg  [          4:0] row_reg;
+  reg  [          8:0] remaining_reg;
+  reg                  done_reg;
+  reg  [`KPD_NMAX-1:0] info_reg;
+
+  // code length
+  wire [          4:0] l_value;
+  wire [         10:0] e_value;
+  wire [          3:0] e_log;
+  wire [          3:0] k_log;
+  wire [         14:0] e_times8;
+  wire [         14:0] half_times9;
+  wire [         14:0] e_times9;
+  wire [         12:0] k_times16;
+  reg  [          3:0] n1;
+  reg  [          3:0] n_min;
+
+  assign l_value = 5'd1 << al;
+  assign e_value     = {l_value, 6'd0} + {1'b0, l_value, 5'd0} + {3'b0, l_value, 3'd0} +
+                       {4'b0, l_value, 2'd0};
+  assign e_log = ceil_log2(e_value);
+  assign k_log = ceil_log2({3'd0, k});
+  assign e_times8 = {1'b0, e_value, 3'd0};
+  assign half_times9 = (15'd9 << e_log) >> 1;
+  assign e_times9 = {1'b0, e_value, 3'd0} + {4'd0, e_value};
+  assign k_times16 = {1'b0, k, 4'd0};
+
+  always @* begin
+    n1 = ((e_times8 <= half_times9) && ({2'd0, k_times16} < e_times9)) ? e_log - 4'd1 : e_log;
+    n_min = (n1 < k_log + 4'd3) ? n1 : k_log + 4'd3;
+    if (n_min > 4'd9) n_min = 4'd9;
+    if (n_min < 4'd5) n_min = 4'd5;
+  end
+
+  // mode and the bounds of the rate-matching set
+  wire [10:0] n_value;
+  wire [13:0] e_times7;
+  wire [12:0] three_n;
+  wire [12:0] two_e;
+  wire [13:0] nine_n;
+  wire [13:0] four_e;
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits drop out of the ceiling divisions by 4 and 16
+  wire [12:0] t_high;
+  wire [13:0] t_low;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign n_value  = 11'd1 << n_reg;
+  assign e_times7 = {e_reg, 3'd0} - {3'd0, e_reg};
+  assign three_n  = {1'b0, n_value, 1'b0} + {2'b0, n_value};
+  assign two_e    = {1'b0, e_reg, 1'b0};
+  assign nine_n   = {n_value, 3'd0} + {3'b0, n_value};
+  assign four_e   = {1'b0, e_reg, 2'd0};
+  assign t_high   = three_n - two_e + 13'd3;
+  assign t_low    = nine_n - four_e + 14'd15;
+
+  // rate-matching set membership of one row
+  wire [ROW_POS*POS_W-1:0] row_pos;
+  wire [              2:0] block_shift;
+  reg  [      ROW_POS-1:0] eligible;
+  reg  [              4:0] pos_block;
+  reg  [              9:0] pos_index;
+  reg  [        POS_W-1:0] pos;
+  reg                      in_set;
+
+  assign row_pos     = kpd_tab_rel_row(row_reg);
+  assign block_shift = n_reg[2:0] - 3'd5;
+
+  always @* begin
+    for (idx = 0; idx < ROW_POS; idx = idx + 1) begin
+      pos = row_pos[idx*POS_W+:POS_W];
+      pos_block = pos_shifted(pos, block_shift);
+      pos_index = ({5'd0, pattern_inverse(pos_block)} << block_shift) |
+          ({1'b0, pos} & ((10'd1 << block_shift) - 10'd1));
+      if (repeat_reg) in_set = 1'b0;
+      else if (puncture_reg) in_set = (pos_index < skip_reg) | ({1'b0, pos} < t_reg);
+      else in_set = ({1'b0, pos_index} >= e_reg);
+      eligible[idx] = ({2'd0, pos} < n_value) & ~in_set;
+    end
+  end
+
+  // quota, most reliable entry first
+  reg [      ROW_POS-1:0] elig_reg;
+  reg [ROW_POS*POS_W-1:0] elig_pos_reg;
+  reg                     elig_valid_reg;
+  reg [      ROW_POS-1:0] take_reg;
+  reg [ROW_POS*POS_W-1:0] take_pos_reg;
+  reg [      ROW_POS-1:0] take;
+  reg [              4:0] ahead;
+  reg [              8:0] taken;
+
+  always @* begin
+    ahead = 5'd0;
+    taken = 9'd0;
+    for (idx = ROW_POS - 1; idx >= 0; idx = idx - 1) begin
+      take[idx] = elig_reg[idx] & ({4'd0, ahead} < remaining_reg);
+      ahead     = ahead + {4'd0, elig_reg[idx]};
+      taken     = taken + {8'd0, take[idx]};
+    end
+  end
+
+  // information set update
+  reg [`KPD_NMAX-1:0] info_set;
+
+  always @* begin
+    info_set = info_reg;
+    for (idx = 0; idx < ROW_POS; idx = idx + 1) begin
+      if (take_reg[idx]) info_set[take_pos_reg[idx*POS_W+:POS_W]] = 1'b1;
+    end
+  end
+
+  // control
+  reg [2:0] drain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= W_IDLE;
+      done_reg       <= 1'b0;
+      elig_valid_reg <= 1'b0;
+    end else begin
+      elig_valid_reg <= (state_reg == W_WALK);
+      case (state_reg)
+        W_IDLE: begin
+          if (start) begin
+            state_reg <= W_PARAM;
+            done_reg  <= 1'b0;
+          end
+        end
+        W_PARAM: state_reg <= W_WALK;
+        W_WALK:  if (row_reg == 5'd0) state_reg <= W_DRAIN;
+        default: begin
+          if (drain_reg == 3'd2) begin
+            state_reg <= W_IDLE;
+            done_reg  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    case (state_reg)
+      W_IDLE: begin
+        if (start) begin
+          k_reg <= k;
+          e_reg <= e_value;
+          n_reg <= n_min;
+        end
+        row_reg   <= ROWS[4:0] - 5'd1;
+        drain_reg <= 3'd0;
+      end
+      W_PARAM: begin
+        repeat_reg   <= (e_reg >= n_value);
+        puncture_reg <= (e_reg < n_value) & ({2'b0, k_reg, 4'd0} <= e_times7);
+        skip_reg     <= n_value[9:0] - e_reg[9:0];
+        t_reg        <= ({e_reg, 2'd0} >= three_n) ? t_high[11:2] : t_low[13:4];
+      end
+      W_WALK:  row_reg <= row_reg - 5'd1;
+      default: drain_reg <= drain_reg + 3'd1;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    elig_reg     <= eligible;
+    elig_pos_reg <= row_pos;
+    take_reg     <= elig_valid_reg ? take : {ROW_POS{1'b0}};
+    take_pos_reg <= elig_pos_reg;
+    if (state_reg == W_IDLE) remaining_reg <= {1'b0, k};
+    else if (elig_valid_reg) remaining_reg <= remaining_reg - taken;
+    if (state_reg == W_PARAM) info_reg <= {`KPD_NMAX{1'b0}};
+    else info_reg <= info_set;
+  end
+
+  assign nlog          = n_reg;
+  assign repeat_mode   = repeat_reg;
+  assign puncture_mode = puncture_reg;
+  assign e_len         = e_reg;
+  assign skip_len      = skip_reg;
+  assign done          = done_reg;
+  assign info          = info_reg;
+
+endmodule
