@@ -13,6 +13,11 @@ rtl/gather/kpd_gather_map.v
 rtl/gather/kpd_gather.v
 rtl/rr/kpd_rr_frozen.v
 rtl/rr/kpd_rr.v
+rtl/scl/kpd_scl_mem.v
+rtl/scl/kpd_scl_pe.v
+rtl/scl/kpd_scl_ps.v
+rtl/scl/kpd_scl_sort.v
+rtl/scl/kpd_scl_dec.v
 rtl/scl/kpd_scl.v
 rtl/crc/kpd_crc_path.v
 rtl/crc/kpd_crc_out.v
