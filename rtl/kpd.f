@@ -6,7 +6,11 @@ rtl/plan/kpd_plan_cam.v
 rtl/plan/kpd_plan_pass1.v
 rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan.v
+rtl/llrbuf/kpd_llrbuf_bank.v
+rtl/llrbuf/kpd_llrbuf_gearbox.v
+rtl/llrbuf/kpd_llrbuf_window.v
 rtl/llrbuf/kpd_llrbuf.v
+rtl/sched/kpd_sched_age.v
 rtl/sched/kpd_sched.v
 rtl/gather/kpd_gold.v
 rtl/gather/kpd_gather_map.v
