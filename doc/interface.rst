@@ -298,7 +298,7 @@ Register accesses take no wait states.
    * - 0x0088
      - RESULT_LEVEL
      - RO
-     - [4:0] results waiting in the queue, 0 to 16.
+     - [4:0] results waiting in the queue, 0 to 16. A result in the output stage is not counted.
    * - 0x008C
      - BUSY_CYCLES
      - RW

@@ -86,7 +86,9 @@ scheduler and ``kpd_crc`` each keep their own copy, written together.
    * - 32 + r
      - RNTI ``r``, as in the configuration RAM.
 
-Other words are written as zero.
+Other words are written as zero, and so are the four words of an unusable
+CORESET. A non-interleaved CORESET is written with bundle size code 2,
+interleaver size code 0, shift 0, columns 0 and ``N_CCE`` bundles.
 
 .. list-table:: Decode descriptor (64 bits)
    :header-rows: 1
@@ -130,21 +132,23 @@ cells are taken in index order.
 
 Pass 1 reads the BWP word, the cell word, the size and RNTI tables, the
 BWP's three CORESETs and ten sets. A BWP whose valid bit is clear plans
-nothing. With mu from the BWP word the slot count is ``n_abs = frame x 10 x
+nothing. A mu above 3 takes the limit registers of mu = 3. With mu from the BWP word the slot count is ``n_abs = frame x 10 x
 2^mu + slot``. Set ``s`` is monitored in this slot when it is enabled, its
 CORESET is valid and usable, and ``(n_abs - offset) mod periodicity <
-duration``, with the subtraction taken modulo ``10240 x 2^mu``.
+duration``, with the subtraction taken modulo ``10240 x 2^mu``. A set with
+periodicity 0 is never monitored. A set that passes this test but whose
+CORESET is unusable raises CFG_GEOMETRY once.
 
 Every set bit ``n`` of the symbol bitmap of a monitored set is an occasion
 spanning symbols ``n`` to ``n + d - 1``, where ``d`` is the CORESET duration.
-An occasion past symbol 13 is a geometry error and is dropped. Occasions are
+An occasion past symbol 13 raises CFG_GEOMETRY once and is dropped. Occasions are
 visited in priority order: CSS sets by ascending index, then USS sets by
 ascending index, and each set's occasions by ascending first symbol.
 
 The QCL-TypeD rule keeps a record of 14 symbols. An occasion whose CORESET
 has a valid QCL-TypeD id is dropped if any of its symbols is already marked
 with a different id. A kept occasion marks its unmarked symbols with its
-CORESET's id, if valid. Cells of one band group that are in the same request
+CORESET's id, if valid. A drop by this rule raises no cause. Cells of one band group that are in the same request
 share one record, and their sets are visited as CSS of every such cell in
 cell-index order, then USS of every such cell (TS 38.213 section 10.1).
 
@@ -155,7 +159,9 @@ occasion ends after the window it raises OCCASION_CROSSING and is dropped.
 The next window starts at the lowest first symbol not yet covered, and so
 on. A window's last symbol is the highest last symbol of its occasions. A
 fifth window, or one that finds no free context, is dropped with its
-occasions and raises OCCASION_OVERFLOW. Each window takes a context, writes
+occasions and raises OCCASION_OVERFLOW once. A window without a free
+context still counts toward the four. A window whose occasions all cross
+takes no context and does not count. Each window takes a context, writes
 the context's snapshot, and is published to ``kpd_llrbuf``. ``pass1_busy``
 of a cell is high from the request's acceptance to its last publish.
 
@@ -168,7 +174,7 @@ mask in ascending order, the planner forms a decode:
 * The first CCE is ``L x ((Y + floor(m x N_CCE / (L x M))) mod floor(N_CCE /
   L))``. ``Y = 0`` for CSS. For USS ``Y = A^(slot + 1) x Y(-1) mod D`` with the
   CORESET's multiplier, modulus and seed, computed once per CORESET and tick.
-  ``slot`` is the slot number in the frame.
+  ``slot`` is the slot number in the frame. A modulus of 0 gives ``Y = 0``.
 * The RNTI-type mask is the set's mask AND the size's mask. If it is zero,
   the size is skipped for this set.
 * ``K = max(A, 12) + 24``. If ``K > 108 L`` the size is skipped for this
@@ -190,12 +196,17 @@ M_total)`` and ``C = min(C_MAX[mu], C_total)``. With ``S`` the sum of
 when ``S > N_CAP``, and there is no total limit otherwise. ``C_total`` is
 formed the same way. When a set would take either count over its limit, the
 set is rolled back and dropped together with every later set of the cell.
+The limits are checked after every new decode, so the set is abandoned at
+the first decode over either limit. K_GT_E events raised before that point
+stand. The overflowing set and every later set with kept occasions each
+raise their drop cause once.
 On the primary cell a dropped CSS set raises CSS_OVER_LIMIT and a dropped
 USS set raises OVERBOOK_PCELL. On a secondary cell every drop raises
 OVERBOOK_SCELL (and CSS_OVER_LIMIT for CSS).
 
 Size entries with ``A = 0`` are unused. If all four entries are valid and of
-the C-RNTI class, SIZE_BUDGET is raised and entry 3 is not monitored.
+the C-RNTI class, SIZE_BUDGET is raised (for a valid BWP) and entry 3 is not
+monitored.
 
 A CORESET is unusable, and raises CFG_GEOMETRY when a set needs it, if its
 valid bit is clear, its bitmap is empty, its duration is 0, its last RB
@@ -231,7 +242,11 @@ when the context is cancelled.
 
 A beat that no published window of its cell covers is held while the
 cell's tick is pending or in pass 1, and otherwise dropped (INPUT_UNPLANNED).
-Beats for a cancelled window or an older slot are dropped silently.
+Beats for a cancelled window or an older slot are dropped silently, also
+during a hold. Slot numbers cannot be ordered across a frame wrap without
+mu, so a beat counts as a newer slot only when a later published window of
+its cell covers it. LLRs are stored with -32 taken as -31, LLR ``i`` of a
+row at bits ``6i+5:6i``.
 
 Scheduling
 ----------
@@ -314,7 +329,7 @@ child ``f(a_i, a_(i+m))`` and its right child ``g(a_i, a_(i+m), b_i)``, where
   ``+1`` otherwise.
 * ``g(a, b, u) = sat(b + a)`` for ``u = 0`` and ``sat(b - a)`` for ``u = 1``,
   with ``sat`` limiting to -127 to 127.
-* Internal LLRs are 8 bits. Path metrics are 12 bits, unsigned, and every
+* A channel LLR of -128 is taken as -127. Internal LLRs are 8 bits. Path metrics are 12 bits, unsigned, and every
   addition saturates at 4095.
 * The hard decision of ``a`` is 1 for ``a < 0`` and 0 otherwise.
 
@@ -359,7 +374,8 @@ received:
 3. The path passes if ``z_0 .. z_7`` are zero, the value ``r = z_8 .. z_23``
    (``z_8`` the MSB) equals the value of a valid RNTI in the snapshot whose
    type is in the decode's RNTI-type mask, and a size qualifies. The
-   lowest-indexed such RNTI is the match.
+   lowest-indexed such RNTI for which a size qualifies (step 4) is the
+   match.
 4. A size ``s`` of the decode's size mask qualifies when its RNTI-type mask
    holds the matched type and ``a'_j = 0`` for ``A_s <= j < A'``. The
    lowest-indexed qualifying size is reported.

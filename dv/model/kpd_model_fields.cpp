@@ -148,8 +148,8 @@ CoresetGeometry coreset_geometry(const CoresetConfig& c, int cell_id) {
   g.rb_offset = c.rb_offset;
   g.duration = c.duration;
   g.interleaved = c.interleaved;
-  g.bundle_code = c.bundle_code;
-  g.interleaver_code = c.interleaver_code;
+  g.bundle_code = c.interleaved ? c.bundle_code : 2;
+  g.interleaver_code = c.interleaved ? c.interleaver_code : 0;
   g.n_id = c.dmrs_valid ? c.dmrs_id : cell_id;
   int n_reg = 6 * __builtin_popcountll(c.bitmap) * c.duration;
   g.n_cce = n_reg / 6;

@@ -206,7 +206,7 @@ struct MapState {
 
 void map_cell(CellWork& work, CellPlan& plan, const Registers& registers, const PlanRequest& request,
               int cell) {
-  int mu = work.mu & 3;
+  int mu = work.mu > 3 ? 3 : work.mu;
   int cells_total = 0;
   for (int m = 0; m < 4; ++m) cells_total += registers.n_cells[m];
   int bd_limit = limit(registers.m_max[mu], registers.n_cap, registers.n_cells[mu], cells_total);
