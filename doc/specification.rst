@@ -374,8 +374,8 @@ received:
 3. The path passes if ``z_0 .. z_7`` are zero, the value ``r = z_8 .. z_23``
    (``z_8`` the MSB) equals the value of a valid RNTI in the snapshot whose
    type is in the decode's RNTI-type mask, and a size qualifies. The
-   lowest-indexed such RNTI for which a size qualifies (step 4) is the
-   match.
+   lowest-indexed such RNTI is the match, and only its type is tried in
+   step 4.
 4. A size ``s`` of the decode's size mask qualifies when its RNTI-type mask
    holds the matched type and ``a'_j = 0`` for ``A_s <= j < A'``. The
    lowest-indexed qualifying size is reported.

@@ -363,6 +363,8 @@ Result crc_check(const std::array<Path, kList>& paths, const Descriptor& descrip
         result.payload.assign(c.begin(), c.begin() + size.a);
         break;
       }
+      // only the lowest-indexed matching RNTI is tried
+      break;
     }
   }
   if (!result.hit) return result;
