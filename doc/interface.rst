@@ -171,8 +171,10 @@ A pulse on ``slot_tick[c]`` marks the start of slot ``slot_num[c]`` of frame
 ``slot_frame[c]`` for cell ``c`` and names its active BWP. The three fields are
 sampled with the pulse. A tick of a disabled cell, or while ``CTRL.ENABLE`` is
 clear or ``CTRL.DP_RESET`` is set, is ignored. Each cell has one pending tick.
-A second tick before the first has been taken by the planner replaces it and
-raises ``TICK_OVERRUN``. Ticks of several cells in the same cycle are planned
+A second tick before the first has been taken by the planner raises
+``TICK_OVERRUN``. It replaces the first while that one still waits in the
+queue. If the first is already offered to the planner, both are planned.
+Setting ``CTRL.DP_RESET`` drops every pending tick. Ticks of several cells in the same cycle are planned
 together, which matters for cells in one band group.
 
 Results
@@ -486,7 +488,9 @@ Requests that meet
    * - APB read of the active bank while the planner reads it
      - The planner goes first. The APB read waits.
    * - Two ticks of one cell before the first is planned
-     - The second replaces the first and raises TICK_OVERRUN.
+     - TICK_OVERRUN. The second replaces the first, unless the first is already offered to the planner.
+   * - APB read of the active bank and a COMMIT copy write
+     - The planner's read goes first, then the APB read, then the copy.
    * - COMMIT write and tick of the same cell in one cycle
      - The copy happens at the following tick.
    * - Ticks of several cells in one cycle

@@ -1,5 +1,9 @@
 rtl/common/kpd_ram_sp.v
 rtl/common/kpd_fifo.v
+rtl/cfg/kpd_cfg_apb.v
+rtl/cfg/kpd_cfg_copy.v
+rtl/cfg/kpd_cfg_status.v
+rtl/cfg/kpd_cfg_tick.v
 rtl/cfg/kpd_cfg.v
 rtl/plan/kpd_plan_div.v
 rtl/plan/kpd_plan_cam.v

@@ -12,6 +12,7 @@
 `define KPD_BUF_W            2
 `define KPD_SEQ_W            8
 `define KPD_CAUSE_W          16
+`define KPD_CAUSES           12
 
 // slot timing fields
 `define KPD_FRAME_W          10

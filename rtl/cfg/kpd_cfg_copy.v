@@ -1,0 +1,113 @@
+// COMMIT copy of one cell's 256 words from the shadow to the active bank
+//
+// Copies wait in a pending mask and run one at a time, cells of the oldest
+// queued plan request first. Shadow reads stream one word a cycle. A word
+// that cannot be written because the active port is taken parks in a hold
+// register. The next shadow read is issued only while nothing is parked, so
+// the hold and a read in flight are never both occupied.
+`include "kpd_defs.vh"
+
+module kpd_cfg_copy (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [     `KPD_CELLS-1:0] copy_request,
+    input  wire [     `KPD_CELLS-1:0] head_cells,
+    input  wire                       act_port_busy,
+    output wire [     `KPD_CELLS-1:0] copy_cells,
+    output wire [     `KPD_CELLS-1:0] copy_done,
+    output wire                       sh_rd_en,
+    output wire [`KPD_CFG_ADDR_W-1:0] sh_rd_addr,
+    input  wire [               31:0] sh_rdata,
+    output wire                       act_wr_en,
+    output wire [`KPD_CFG_ADDR_W-1:0] act_wr_addr,
+    output wire [               31:0] act_wr_data
+);
+
+  localparam WORD_W = 8;
+  localparam [WORD_W:0] WORDS = `KPD_CFG_WORDS;
+  localparam [WORD_W-1:0] LAST_WORD = WORDS[WORD_W-1:0] - 1'b1;
+
+  reg  [ `KPD_CELLS-1:0] pending_reg;
+  reg                    running_reg;
+  reg  [`KPD_CELL_W-1:0] cell_reg;
+  reg  [       WORD_W:0] rd_word_reg;
+  reg  [     WORD_W-1:0] wr_word_reg;
+  reg                    flight_reg;
+  reg                    hold_valid_reg;
+  reg  [           31:0] hold_data_reg;
+
+  wire                   word_ready;
+  wire                   write_now;
+  wire                   hold_next;
+  wire                   last_write;
+  wire                   start;
+  wire [ `KPD_CELLS-1:0] preferred;
+  wire [ `KPD_CELLS-1:0] choice;
+  reg  [`KPD_CELL_W-1:0] start_cell;
+  wire [ `KPD_CELLS-1:0] start_onehot;
+  wire [ `KPD_CELLS-1:0] running_onehot;
+
+  // next cell, lowest index of the oldest request that needs one
+  assign preferred = pending_reg & head_cells;
+  assign choice    = (|preferred) ? preferred : pending_reg;
+
+  integer cell_index;
+
+  always @* begin
+    start_cell = {`KPD_CELL_W{1'b0}};
+    for (cell_index = `KPD_CELLS - 1; cell_index >= 0; cell_index = cell_index - 1) begin
+      if (choice[cell_index]) start_cell = cell_index[`KPD_CELL_W-1:0];
+    end
+  end
+
+  assign start = ~running_reg & (|pending_reg);
+  assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << start_cell) : {`KPD_CELLS{1'b0}};
+  assign running_onehot = running_reg ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << cell_reg) : {`KPD_CELLS{1'b0}};
+
+  // word pipeline: shadow read, optional hold, active write
+  assign word_ready = hold_valid_reg | flight_reg;
+  assign write_now = word_ready & ~act_port_busy;
+  assign hold_next = word_ready & act_port_busy;
+  assign last_write = write_now & (wr_word_reg == LAST_WORD);
+
+  assign sh_rd_en = running_reg & ~rd_word_reg[WORD_W] & ~hold_next;
+  assign sh_rd_addr = {cell_reg, rd_word_reg[WORD_W-1:0]};
+  assign act_wr_en = write_now;
+  assign act_wr_addr = {cell_reg, wr_word_reg};
+  assign act_wr_data = hold_valid_reg ? hold_data_reg : sh_rdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg    <= {`KPD_CELLS{1'b0}};
+      running_reg    <= 1'b0;
+      cell_reg       <= {`KPD_CELL_W{1'b0}};
+      rd_word_reg    <= {(WORD_W + 1) {1'b0}};
+      wr_word_reg    <= {WORD_W{1'b0}};
+      flight_reg     <= 1'b0;
+      hold_valid_reg <= 1'b0;
+    end else begin
+      pending_reg <= (pending_reg & ~start_onehot) | copy_request;
+      flight_reg  <= sh_rd_en;
+      if (start) begin
+        running_reg <= 1'b1;
+        cell_reg    <= start_cell;
+        rd_word_reg <= {(WORD_W + 1) {1'b0}};
+        wr_word_reg <= {WORD_W{1'b0}};
+      end else if (last_write) begin
+        running_reg <= 1'b0;
+      end
+      if (sh_rd_en) rd_word_reg <= rd_word_reg + 1'b1;
+      if (write_now) wr_word_reg <= wr_word_reg + 1'b1;
+      hold_valid_reg <= hold_next;
+    end
+  end
+
+  // park a word that arrives while the active port is taken
+  always @(posedge clk) begin
+    if (flight_reg && act_port_busy) hold_data_reg <= sh_rdata;
+  end
+
+  assign copy_cells = pending_reg | running_onehot;
+  assign copy_done  = last_write ? running_onehot : {`KPD_CELLS{1'b0}};
+
+endmodule
