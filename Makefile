@@ -15,9 +15,10 @@ PYTHON    ?= python3
 # unit and top-level test fragments
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+include dv/scripts/mutants.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
-TESTS      := tables $(UNIT_TESTS) top
+TESTS      := tables $(UNIT_TESTS) top top-sim
 
 .PHONY: all lint lint-verilator lint-slang test elab tables check-tables clean
 

@@ -32,5 +32,4 @@ endif
 
 test-cfg-sim:
 	@mkdir -p $(CFG_BUILD)
-	cd $(CFG_BUILD) && $(SIM) sim +incdir+$(ROOT)/rtl/common +incdir+$(ROOT)/rtl/tables \
-	  --timescale 1ns/1ps $(CFG_RTL) $(CFG_DV) --top tb_kpd_cfg --seed $(CFG_SEED)
+	cd $(CFG_BUILD) && $(call SIM_TB,$(ROOT)/rtl/common $(ROOT)/rtl/tables,$(CFG_RTL) $(CFG_DV),tb_kpd_cfg,$(CFG_SEED))

@@ -36,21 +36,26 @@ def build_verilator(build):
     return [os.path.join(obj, "tb_kpd_crc")]
 
 
-def build_poppy(build):
+SEED_FIELD = "{seed}"
+
+
+def build_second(build, command):
     listing = os.path.join(build, "files.f")
     with open(listing, "w") as handle:
         for inc in INCLUDES:
             handle.write(f"-I{os.path.join(ROOT, inc)}\n")
         for src in SOURCES[:-1]:
             handle.write(os.path.join(ROOT, src) + "\n")
-    return ["poppy", "sim", "-f", listing, os.path.join(ROOT, SOURCES[-1]), "--top", "tb_kpd_crc"]
+    return command.format(files=listing, tb=os.path.join(ROOT, SOURCES[-1]), top="tb_kpd_crc",
+                          seed=SEED_FIELD).split()
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "crc"))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--simulator", choices=["verilator", "poppy"], default="verilator")
+    parser.add_argument("--simulator", choices=["verilator", "second"], default="verilator")
+    parser.add_argument("--sim-command", default="", help="command template of the second simulator")
     parser.add_argument("--only", help="run just this test")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
@@ -58,7 +63,10 @@ def main():
     tests = crc_vectors.all_tests(args.seed)
     if args.only:
         tests = [t for t in tests if t.name == args.only]
-    base = build_verilator(args.build) if args.simulator == "verilator" else build_poppy(args.build)
+    if args.simulator == "verilator":
+        base = build_verilator(args.build)
+    else:
+        base = build_second(args.build, args.sim_command)
     passed = failed = 0
     if base is None:
         print("FAIL build: testbench did not compile")
@@ -69,8 +77,8 @@ def main():
         info = test.write(folder)
         plusargs = [f"+DIR={folder}", f"+TEST={test.name}", f"+SEED={args.seed}"]
         plusargs += [f"+{key}={value}" for key, value in test.plusargs.items()]
-        if args.simulator == "poppy":
-            command = base + plusargs + ["--seed", str(args.seed)]
+        if args.simulator == "second":
+            command = [part.replace(SEED_FIELD, str(args.seed)) for part in base] + plusargs
         else:
             command = base + plusargs + [f"+verilator+seed+{args.seed}"]
         try:

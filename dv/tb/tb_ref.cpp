@@ -1,0 +1,281 @@
+// Reference side of the top-level testbench
+#include "tb_ref.h"
+
+#include <algorithm>
+#include <sstream>
+
+#include "tb_regs.h"
+
+namespace tb {
+
+Reference::Reference() { reset(); }
+
+void Reference::reset() {
+  for (auto& bank : shadow_) bank.words.fill(0);
+  for (auto& bank : active_) bank.words.fill(0);
+  registers_ = kpd::Registers();
+  ctrl_enable_ = false;
+  ctrl_dp_reset_ = false;
+  commit_ = 0;
+  pending_ = kpd::PlanRequest();
+  causes_.fill(0);
+  contexts_.clear();
+  for (auto& assembly : assembly_) assembly = Assembly();
+  for (auto& log : log_) log.clear();
+}
+
+void Reference::dp_reset() {
+  pending_ = kpd::PlanRequest();
+  contexts_.clear();
+  for (auto& assembly : assembly_) assembly = Assembly();
+  for (auto& log : log_) log.clear();
+}
+
+void Reference::apb_write(uint32_t address, uint32_t data) {
+  address &= 0xFFFC;
+  if (address >= kShadowBase && address < kShadowBase + 4 * kpd::kCells * kpd::kConfigWords) {
+    int word = (address - kShadowBase) / 4;
+    shadow_[word / kpd::kConfigWords].words[word % kpd::kConfigWords] = data;
+  } else if (address == kCtrl) {
+    ctrl_enable_ = data & kCtrlEnable;
+    ctrl_dp_reset_ = data & kCtrlDpReset;
+    if (ctrl_dp_reset_) dp_reset();
+  } else if (address >= kCellCfg0 && address < kCellCfg0 + 4 * kpd::kCells) {
+    int cell = (address - kCellCfg0) / 4;
+    registers_.cell_enable[cell] = data & KPD_CELL_CFG_ENABLE;
+    registers_.primary[cell] = data & KPD_CELL_CFG_PRIMARY;
+    registers_.band_group[cell] = kpd_field_get(data, KPD_CELL_CFG_BAND_GROUP_MASK, KPD_CELL_CFG_BAND_GROUP_SHIFT);
+  } else if (address == kCommit) {
+    commit_ |= data & KPD_COMMIT_MASK;
+  } else if (address >= kMMax0 && address < kMMax0 + 16) {
+    if ((data & ~KPD_M_MAX_MASK) == 0) registers_.m_max[(address - kMMax0) / 4] = data & KPD_M_MAX_MASK;
+  } else if (address >= kCMax0 && address < kCMax0 + 16) {
+    registers_.c_max[(address - kCMax0) / 4] = data & KPD_C_MAX_MASK;
+  } else if (address == kNCap) {
+    registers_.n_cap = data & KPD_N_CAP_MASK;
+  } else if (address >= kNCells0 && address < kNCells0 + 16) {
+    registers_.n_cells[(address - kNCells0) / 4] = data & KPD_N_CELLS_MASK;
+  }
+}
+
+void Reference::tick(int mask, const std::array<int, 4>& frame, const std::array<int, 4>& slot,
+                     const std::array<int, 4>& bwp) {
+  if (!enabled()) return;
+  for (int cell = 0; cell < kpd::kCells; ++cell) {
+    if (!((mask >> cell) & 1) || !registers_.cell_enable[cell]) continue;
+    if ((commit_ >> cell) & 1) {
+      active_[cell] = shadow_[cell];
+      commit_ &= ~(1 << cell);
+    }
+    pending_.cells |= 1 << cell;
+    pending_.frame[cell] = frame[cell];
+    pending_.slot[cell] = slot[cell];
+    pending_.bwp[cell] = bwp[cell];
+  }
+}
+
+std::vector<RefContext*> Reference::plan(int cells) {
+  kpd::PlanRequest request = pending_;
+  request.cells = cells & pending_.cells;
+  pending_.cells &= ~cells;
+
+  std::array<int, kpd::kCells> busy{};
+  for (const auto& context : contexts_)
+    if (context->live) busy[context->cell] |= 1 << context->context;
+
+  kpd::PlanResult result = kpd::plan_slot(request, active_, registers_, busy);
+  std::vector<RefContext*> created;
+  for (int cell = 0; cell < kpd::kCells; ++cell) {
+    if (!((request.cells >> cell) & 1)) continue;
+    causes_[cell] = result.cells[cell].causes;
+    for (const kpd::ContextPlan& window : result.cells[cell].windows) {
+      auto context = std::make_unique<RefContext>();
+      context->cell = cell;
+      context->context = window.context;
+      context->slot = request.slot[cell];
+      context->first_symbol = window.first_symbol;
+      context->last_symbol = window.last_symbol;
+      context->decodes = window.c_list;
+      context->decodes.insert(context->decodes.end(), window.special_list.begin(), window.special_list.end());
+      context->c_count = static_cast<int>(window.c_list.size());
+      context->s_count = static_cast<int>(window.special_list.size());
+      context->snapshot = window.snapshot;
+      context->buffer = std::make_unique<kpd::LlrBuffer>();
+      for (const StoredReg& reg : log_[cell]) apply(*context, reg);
+      created.push_back(context.get());
+      contexts_.push_back(std::move(context));
+    }
+  }
+  return created;
+}
+
+void Reference::release(int cell, int context) {
+  for (auto& entry : contexts_)
+    if (entry->live && entry->cell == cell && entry->context == context) {
+      entry->live = false;
+      break;
+    }
+  while (!contexts_.empty() && !contexts_.front()->live) contexts_.pop_front();
+}
+
+RefContext* Reference::find(int cell, int context) {
+  for (auto& entry : contexts_)
+    if (entry->live && entry->cell == cell && entry->context == context) return entry.get();
+  return nullptr;
+}
+
+bool Reference::any_live() const {
+  for (const auto& entry : contexts_)
+    if (entry->live) return true;
+  return false;
+}
+
+std::vector<RefContext*> Reference::live_contexts() {
+  std::vector<RefContext*> list;
+  for (auto& entry : contexts_)
+    if (entry->live) list.push_back(entry.get());
+  return list;
+}
+
+void Reference::beat(const LlrBeat& beat) {
+  int cell = beat.cell();
+  Assembly& reg = assembly_[cell];
+  int prb = beat.prb();
+  int re = beat.re();
+  for (int j = 0; j < beat.res(); ++j) {
+    bool continues = reg.prb == prb && reg.next_re == re && reg.symbol == beat.symbol() && reg.slot == beat.slot();
+    if (!continues) {
+      reg = Assembly();
+      if (re != 0) {
+        // broken continuity: the rest of this REG is dropped
+        reg.prb = -1;
+        if (++re == kpd::kRegLlrs / 2) {
+          re = 0;
+          ++prb;
+        }
+        continue;
+      }
+      reg.prb = prb;
+      reg.symbol = beat.symbol();
+      reg.slot = beat.slot();
+    }
+    reg.llrs[2 * re] = static_cast<int8_t>(beat.llr(2 * j));
+    reg.llrs[2 * re + 1] = static_cast<int8_t>(beat.llr(2 * j + 1));
+    reg.next_re = re + 1;
+    if (reg.next_re == kpd::kRegLlrs / 2) {
+      StoredReg whole;
+      whole.slot = reg.slot;
+      whole.symbol = reg.symbol;
+      whole.prb = reg.prb;
+      whole.llrs = reg.llrs;
+      store_reg(cell, whole);
+      reg = Assembly();
+      re = 0;
+      ++prb;
+    } else {
+      ++re;
+    }
+  }
+  if (beat.last) {
+    StoredReg mark;
+    mark.slot = beat.slot();
+    mark.symbol = beat.symbol();
+    mark.prb = -1;
+    store_reg(cell, mark);
+  }
+}
+
+void Reference::store_reg(int cell, const StoredReg& reg) {
+  std::deque<StoredReg>& log = log_[cell];
+  if (!log.empty() && log.back().slot != reg.slot) {
+    int keep = log.back().slot;
+    while (!log.empty() && log.front().slot != keep) log.pop_front();
+  }
+  log.push_back(reg);
+  for (auto& entry : contexts_)
+    if (entry->live && entry->cell == cell) apply(*entry, reg);
+}
+
+void Reference::apply(RefContext& context, const StoredReg& reg) {
+  if (context.slot != reg.slot || reg.symbol < context.first_symbol || reg.symbol > context.last_symbol) return;
+  if (reg.prb < 0) {
+    context.symbols_done = std::max(context.symbols_done, reg.symbol);
+    return;
+  }
+  int row = (reg.symbol - context.first_symbol) * kpd::kPrbs + reg.prb;
+  context.buffer->rows[row] = reg.llrs;
+  context.buffer->written[row] = true;
+}
+
+ModelDecode Reference::run(const RefContext& context, const kpd::Descriptor& descriptor) const {
+  ModelDecode decode;
+  decode.descriptor = descriptor;
+  decode.cell = context.cell;
+  decode.context = context.context;
+  decode.gathered = kpd::gather(descriptor, context.snapshot, *context.buffer);
+  decode.recovered = kpd::rate_recover(descriptor.k, decode.gathered);
+  const kpd::Recovered& recovered = decode.recovered;
+  decode.paths = kpd::scl_decode(recovered.n, recovered.llrs, recovered.frozen, descriptor.k);
+  decode.result = kpd::crc_check(decode.paths, descriptor, context.snapshot, context.cell);
+  return decode;
+}
+
+std::string describe(const kpd::Result& r) {
+  std::ostringstream text;
+  text << "cell " << r.cell << " frame " << r.frame << " slot " << r.slot << " sym " << r.symbol << " set " << r.set
+       << " al " << (1 << r.al_code) << " cce " << r.first_cce << " type " << r.rnti_type << " size " << r.size
+       << " margin " << r.margin;
+  return text.str();
+}
+
+std::string describe(const ExpectedDci& d) {
+  std::ostringstream text;
+  text << "cell " << d.cell << " frame " << d.frame << " slot " << d.slot << " sym " << d.symbol << " set " << d.set
+       << " al " << (1 << d.al_code) << " cce " << d.cce << " type " << d.rnti_type << " size " << d.size;
+  return text.str();
+}
+
+GroundTruthReport compare_with_truth(const std::vector<kpd::Result>& hits, const std::vector<ExpectedDci>& truth) {
+  GroundTruthReport report;
+  std::vector<bool> used(hits.size(), false);
+  for (const ExpectedDci& dci : truth) {
+    ++report.expected;
+    bool found = false;
+    for (size_t h = 0; h < hits.size() && !found; ++h) {
+      const kpd::Result& r = hits[h];
+      if (used[h] || r.cell != dci.cell || r.frame != dci.frame || r.slot != dci.slot || r.symbol != dci.symbol ||
+          r.al_code != dci.al_code || r.first_cce != dci.cce)
+        continue;
+      used[h] = true;
+      found = true;
+      if (r.set != dci.set || r.rnti_type != dci.rnti_type || r.size != dci.size || r.payload != dci.payload)
+        report.errors.push_back("model found " + describe(r) + ", transmitted " + describe(dci) +
+                                (r.payload != dci.payload ? " (payload differs)" : ""));
+    }
+    if (found) {
+      ++report.found;
+    } else if (dci.required) {
+      report.errors.push_back("model missed noiseless " + describe(dci));
+    }
+  }
+
+  // A lower AL candidate inside a repeated codeword decodes the same DCI.
+  for (size_t h = 0; h < hits.size(); ++h) {
+    if (used[h]) continue;
+    const kpd::Result& r = hits[h];
+    bool alias = false;
+    for (const ExpectedDci& dci : truth) {
+      int span = 1 << dci.al_code;
+      if (r.cell == dci.cell && r.slot == dci.slot && r.symbol == dci.symbol && r.payload == dci.payload &&
+          r.first_cce >= dci.cce && r.first_cce + (1 << r.al_code) <= dci.cce + span)
+        alias = true;
+    }
+    if (alias)
+      ++report.aliases;
+    else
+      report.errors.push_back("model found an untransmitted DCI: " + describe(r));
+  }
+  return report;
+}
+
+}  // namespace tb
