@@ -9,5 +9,11 @@ EQUIV        ?= eqcheck
 SYNTH_ELAB    = $(SYNTH) lint --top kpd_top --rules chip --no-latches --no-async --portable \
                 $(addprefix -I ,$(RTL_INC)) -f $(RTL_F)
 
+# the simulator's own run of a testbench: include folders, files, top, seed
+SIM_TB        = $(SIM) sim $(addprefix +incdir+,$(1)) --timescale 1ns/1ps $(2) --top $(3) --seed $(4)
+
+# the same as a template for test scripts that fill in the fields themselves
+SIM_TB_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {files} {tb} --top {top} --seed {seed}
+
 # the simulator's Verilator-compatible build of a C++ harness
 SIM_VERILATE  = $(SIM) verilate
