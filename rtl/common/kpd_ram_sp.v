@@ -84,12 +84,14 @@ module kpd_ram_sp #(
       always @(posedge clk) begin
         if (en) bank_sel_reg <= addr[ADDR_W-1:MACRO_ADDR_W];
       end
+
+      assign rdata = bank_rdata[bank_sel_reg*MACRO_WIDTH+:WIDTH];
     end else begin : g_no_sel
       always @(posedge clk) bank_sel_reg <= 1'b0;
+
+      assign rdata = bank_rdata[WIDTH-1:0];
     end
   endgenerate
-
-  assign rdata = bank_rdata[bank_sel_reg*MACRO_WIDTH+:WIDTH];
 `else
   reg [WIDTH-1:0] mem     [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
