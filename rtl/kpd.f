@@ -7,7 +7,13 @@ rtl/cfg/kpd_cfg_tick.v
 rtl/cfg/kpd_cfg.v
 rtl/plan/kpd_plan_div.v
 rtl/plan/kpd_plan_cam.v
+rtl/plan/kpd_plan_coreset.v
+rtl/plan/kpd_plan_qcl.v
+rtl/plan/kpd_plan_window.v
+rtl/plan/kpd_plan_snapshot.v
 rtl/plan/kpd_plan_pass1.v
+rtl/plan/kpd_plan_modmul.v
+rtl/plan/kpd_plan_visit.v
 rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan.v
 rtl/llrbuf/kpd_llrbuf_bank.v

@@ -29,6 +29,7 @@ module kpd_crc_path (
   localparam COUNT_W = 5;
   localparam PREFIX_W = 4;
   localparam CHUNK_INDEX_W = 4;
+  localparam CHUNK_SLOTS = 1 << CHUNK_INDEX_W;
 
   // syndrome column of entry t for syndrome bit b
   function [SPAN-1:0] syndrome_mask;
@@ -48,40 +49,66 @@ module kpd_crc_path (
   endfunction
 
   // control
-  reg                          busy_reg;
-  reg     [ CHUNK_INDEX_W-1:0] chunk_reg;
-  reg                          finish_reg;
-  reg                          done_reg;
+  reg                             busy_reg;
+  reg     [    CHUNK_INDEX_W-1:0] chunk_reg;
+  reg     [           CHUNKS-1:0] next_hot_reg;
+  reg                             finish_reg;
+  reg                             done_reg;
 
   // data
-  reg     [     `KPD_KMAX-1:0] path_reg;
-  reg     [          SPAN-1:0] expanded_reg;
-  reg     [CHUNK*PREFIX_W-1:0] prefix_reg;
-  reg     [       COUNT_W-1:0] count_reg;
-  reg     [              23:0] syndrome_reg;
-  reg     [     `KPD_AMAX-1:0] info_reg;
+  reg     [        `KPD_KMAX-1:0] path_reg;
+  reg     [             SPAN-1:0] expanded_reg;
+  reg     [   CHUNK*PREFIX_W-1:0] prefix_reg;
+  reg     [          COUNT_W-1:0] count_reg;
+  reg     [                 23:0] syndrome_reg;
+  reg     [        `KPD_AMAX-1:0] info_reg;
 
-  wire    [          SPAN-1:0] select_span;
-  wire    [ CHUNK_INDEX_W-1:0] next_chunk;
-  wire    [         CHUNK-1:0] next_select;
-  reg     [CHUNK*PREFIX_W-1:0] next_prefix;
-  reg     [       COUNT_W-1:0] next_count;
-  wire    [         CHUNK-1:0] current_select;
-  wire    [         CHUNK-1:0] path_head;
-  reg     [         CHUNK-1:0] chunk_bits;
-  wire    [     `KPD_KMAX-1:0] position;
-  wire    [              23:0] syndrome_next;
+  wire    [             SPAN-1:0] select_span;
+  wire    [CHUNK*CHUNK_SLOTS-1:0] select_padded;
+  reg                             busy_next;
+  reg     [    CHUNK_INDEX_W-1:0] chunk_next;
+  wire    [    CHUNK_INDEX_W-1:0] lookahead_chunk;
+  reg     [            CHUNK-1:0] next_select;
+  reg     [   CHUNK*PREFIX_W-1:0] next_prefix;
+  reg     [          COUNT_W-1:0] next_count;
+  wire    [            CHUNK-1:0] current_select;
+  wire    [            CHUNK-1:0] path_head;
+  reg     [            CHUNK-1:0] chunk_bits;
+  wire    [        `KPD_KMAX-1:0] position;
+  wire    [                 23:0] syndrome_next;
   // The top 24 bits after the shift are parity, never used as info bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [     `KPD_KMAX-1:0] info_next;
+  wire    [        `KPD_KMAX-1:0] info_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer                      entry;
+  integer                         entry;
 
   assign select_span = {{(SPAN - `KPD_KMAX) {1'b0}}, select};
 
+  // chunk counter
+  always @* begin
+    busy_next  = busy_reg;
+    chunk_next = chunk_reg;
+    if (start) begin
+      busy_next  = 1'b1;
+      chunk_next = {CHUNK_INDEX_W{1'b0}};
+    end else if (busy_reg) begin
+      chunk_next = chunk_reg + 1'b1;
+      if (chunk_reg == CHUNKS - 1) busy_next = 1'b0;
+    end
+  end
+
+  // The chunk counted next is decoded one cycle early into a one-hot select,
+  // so that the counter does not sit in front of the select mux and popcount.
+  assign lookahead_chunk = (busy_next && chunk_next != CHUNKS - 1) ? chunk_next + 1'b1 :
+                           {CHUNK_INDEX_W{1'b0}};
+
   // prefix counts one chunk ahead
-  assign next_chunk = (busy_reg && chunk_reg != CHUNKS - 1) ? chunk_reg + 1'b1 : {CHUNK_INDEX_W{1'b0}};
-  assign next_select = select_span[next_chunk*CHUNK+:CHUNK];
+  always @* begin
+    next_select = {CHUNK{1'b0}};
+    for (entry = 0; entry < CHUNKS; entry = entry + 1) begin
+      next_select = next_select | ({CHUNK{next_hot_reg[entry]}} & select_span[entry*CHUNK+:CHUNK]);
+    end
+  end
 
   always @* begin
     next_count = {COUNT_W{1'b0}};
@@ -92,7 +119,9 @@ module kpd_crc_path (
   end
 
   // expand one chunk from the head of the path
-  assign current_select = select_span[chunk_reg*CHUNK+:CHUNK];
+  // chunk_reg rests at 11 when idle, so the select is padded to 16 chunks
+  assign select_padded = {{(CHUNK * CHUNK_SLOTS - SPAN) {1'b0}}, select_span};
+  assign current_select = select_padded[chunk_reg*CHUNK+:CHUNK];
   assign path_head = path_reg[CHUNK-1:0];
 
   always @* begin
@@ -121,23 +150,17 @@ module kpd_crc_path (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg   <= 1'b0;
-      chunk_reg  <= {CHUNK_INDEX_W{1'b0}};
-      finish_reg <= 1'b0;
-      done_reg   <= 1'b0;
+      busy_reg     <= 1'b0;
+      chunk_reg    <= {CHUNK_INDEX_W{1'b0}};
+      next_hot_reg <= {{(CHUNKS - 1) {1'b0}}, 1'b1};
+      finish_reg   <= 1'b0;
+      done_reg     <= 1'b0;
     end else begin
-      finish_reg <= 1'b0;
-      done_reg   <= finish_reg;
-      if (start) begin
-        busy_reg  <= 1'b1;
-        chunk_reg <= {CHUNK_INDEX_W{1'b0}};
-      end else if (busy_reg) begin
-        chunk_reg <= chunk_reg + 1'b1;
-        if (chunk_reg == CHUNKS - 1) begin
-          busy_reg   <= 1'b0;
-          finish_reg <= 1'b1;
-        end
-      end
+      busy_reg     <= busy_next;
+      chunk_reg    <= chunk_next;
+      next_hot_reg <= {{(CHUNKS - 1) {1'b0}}, 1'b1} << lookahead_chunk;
+      finish_reg   <= busy_reg & ~start & (chunk_reg == CHUNKS - 1);
+      done_reg     <= finish_reg;
     end
   end
 

@@ -52,7 +52,6 @@ module kpd_gather (
   localparam [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
 
   integer                       lane;
-  integer                       count_base;
 
   // REG requests
   wire                          map_valid;
@@ -211,6 +210,8 @@ module kpd_gather (
   wire [                 5:0] count_after;
   wire                        reg_take;
   reg  [  ACC_LLRS*LLR_W-1:0] acc_next;
+  reg  [  ACC_LLRS*LLR_W-1:0] reg_llrs;
+  reg  [        ACC_LLRS-1:0] reg_lanes;
   wire [                15:0] gold_seq;
   wire                        gold_load;
 
@@ -225,16 +226,21 @@ module kpd_gather (
   assign jobq_pop = beat_fire & beat_last;
   assign gold_load = ~gold_loaded_reg & jobq_valid;
 
+  // The REG is shifted into place lane by lane through the bits of the count,
+  // which keeps the count out of any index and off a subtractor.
   always @* begin
+    reg_llrs  = {{((ACC_LLRS - REG_LLRS) * LLR_W) {1'b0}}, regq_data[REG_LLRS*LLR_W-1:0]};
+    reg_lanes = {{(ACC_LLRS - REG_LLRS) {1'b0}}, {REG_LLRS{1'b1}}};
+    for (lane = 0; lane < 6; lane = lane + 1) begin
+      if (count_after[lane]) begin
+        reg_llrs  = reg_llrs << ((1 << lane) * LLR_W);
+        reg_lanes = reg_lanes << (1 << lane);
+      end
+    end
     acc_next = beat_fire ? {{(BEAT_LLRS * LLR_W) {1'b0}}, acc_reg[ACC_LLRS*LLR_W-1:BEAT_LLRS*LLR_W]} :
                acc_reg;
-    count_base = {26'd0, count_after};
-    if (reg_take) begin
-      for (lane = 0; lane < ACC_LLRS; lane = lane + 1) begin
-        if (lane >= count_base && lane < count_base + REG_LLRS) begin
-          acc_next[lane*LLR_W+:LLR_W] = regq_data[(lane-count_base)*LLR_W+:LLR_W];
-        end
-      end
+    for (lane = 0; lane < ACC_LLRS; lane = lane + 1) begin
+      if (reg_take && reg_lanes[lane]) acc_next[lane*LLR_W+:LLR_W] = reg_llrs[lane*LLR_W+:LLR_W];
     end
   end
 

@@ -139,7 +139,11 @@ module kpd_gather_map (
   reg                    fill_set_reg;
   reg [             8:0] fill_set_idx_reg;
   reg [    GROUPS*3-1:0] fill_local_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // the last chunk's total is never the base of another chunk
   reg [    CHUNKS*4-1:0] fill_total_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [CHUNKS*PRE_W-1:0] fill_base_reg;
 
   assign s_job_ready = (fill_state_reg == F_IDLE) & ~slot_full_reg[fill_slot_reg] &
                        ~slot_busy_reg[fill_slot_reg];
@@ -199,11 +203,14 @@ module kpd_gather_map (
 
   assign fill_bundle = fill_ilv_reg ? fill_wrapped : fill_x_reg[8:0];
 
-  // group prefix counts, split over two cycles
-  reg [    GROUPS*3-1:0] prep_local;
-  reg [    CHUNKS*4-1:0] prep_total;
-  reg [GROUPS*PRE_W-1:0] prep_prefix;
-  reg [       PRE_W-1:0] prep_base   [0:CHUNKS-1];
+  // group prefix counts, split over three cycles
+  reg  [    GROUPS*3-1:0] prep_local;
+  reg  [    CHUNKS*4-1:0] prep_total;
+  reg  [GROUPS*PRE_W-1:0] prep_prefix;
+  reg  [CHUNKS*PRE_W-1:0] prep_base;
+  wire [       PRE_W-1:0] total       [0:CHUNKS-2];
+  wire [       PRE_W-1:0] total_01;
+  wire [       PRE_W-1:0] total_23;
 
   always @* begin
     prep_local = {GROUPS * 3{1'b0}};
@@ -216,13 +223,30 @@ module kpd_gather_map (
     end
   end
 
-  always @* begin
-    prep_base[0] = {PRE_W{1'b0}};
-    for (idx = 1; idx < CHUNKS; idx = idx + 1) begin
-      prep_base[idx] = prep_base[idx-1] + {2'b0, fill_total_reg[(idx-1)*4+:4]};
+  genvar chunk;
+  generate
+    for (chunk = 0; chunk < CHUNKS - 1; chunk = chunk + 1) begin : g_total
+      assign total[chunk] = {2'b0, fill_total_reg[chunk*4+:4]};
     end
+  endgenerate
+
+  // chunk bases as an adder tree, registered before the group prefixes
+  assign total_01 = total[0] + total[1];
+  assign total_23 = total[2] + total[3];
+
+  always @* begin
+    prep_base[0*PRE_W+:PRE_W] = {PRE_W{1'b0}};
+    prep_base[1*PRE_W+:PRE_W] = total[0];
+    prep_base[2*PRE_W+:PRE_W] = total_01;
+    prep_base[3*PRE_W+:PRE_W] = total_01 + total[2];
+    prep_base[4*PRE_W+:PRE_W] = total_01 + total_23;
+    prep_base[5*PRE_W+:PRE_W] = total_01 + (total_23 + total[4]);
+  end
+
+  always @* begin
     for (idx = 0; idx < GROUPS; idx = idx + 1) begin
-      prep_prefix[idx*PRE_W+:PRE_W] = prep_base[idx/8] + {3'b0, fill_local_reg[idx*3+:3]};
+      prep_prefix[idx*PRE_W+:PRE_W] = fill_base_reg[(idx/8)*PRE_W+:PRE_W] +
+          {3'b0, fill_local_reg[idx*3+:3]};
     end
   end
 
@@ -269,7 +293,8 @@ module kpd_gather_map (
         fill_total_reg <= prep_total;
       end
       F_PREP2: begin
-        fill_r_reg <= fill_x_reg[2:0] - fill_rows[2:0] * fill_c_reg[2:0];
+        fill_r_reg    <= fill_x_reg[2:0] - fill_rows[2:0] * fill_c_reg[2:0];
+        fill_base_reg <= prep_base;
       end
       F_PREP3: begin
         fill_rc_reg <= fill_rc0;
@@ -308,7 +333,8 @@ module kpd_gather_map (
       slot_seq_reg[fill_slot_reg]    <= s_job_seq;
       slot_cinit_reg[fill_slot_reg]  <= {job_rnti[14:0], s_job_geom[`KPD_G_NID]};
     end
-    if (fill_state_reg == F_PREP2) slot_pre_reg[fill_slot_reg] <= prep_prefix;
+    // The slot is not walked before F_DRAIN, so its prefixes can wait for F_PREP3.
+    if (fill_state_reg == F_PREP3) slot_pre_reg[fill_slot_reg] <= prep_prefix;
     if (fill_set_reg) slot_bm_reg[fill_slot_reg][fill_set_idx_reg] <= 1'b1;
   end
 

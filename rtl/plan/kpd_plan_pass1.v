@@ -44,9 +44,9 @@ module kpd_plan_pass1 (
     output reg  [ `KPD_SYM_W-1:0] m_win_first_sym,
     output reg  [ `KPD_SYM_W-1:0] m_win_last_sym,
 
-    output reg                        snap_wr_en,
-    output reg [`KPD_SNAP_ADDR_W-1:0] snap_wr_addr,
-    output reg [                31:0] snap_wr_data,
+    output wire                        snap_wr_en,
+    output wire [`KPD_SNAP_ADDR_W-1:0] snap_wr_addr,
+    output wire [                31:0] snap_wr_data,
 
     output reg [2*`KPD_CAUSE_W-1:0] err_add,
 
@@ -95,7 +95,6 @@ module kpd_plan_pass1 (
   localparam TAG_SIZE = 6'd2;
   localparam TAG_RNTI = 6'd6;
   localparam TAG_CORESET = 6'd22;
-  localparam LAST_RB = 10'd274;
   localparam DIV_SIZE_10 = 2'd0;
   localparam DIV_SIZE_22 = 2'd2;
   localparam ALL_SYMBOLS = 14'h3fff;
@@ -126,7 +125,6 @@ module kpd_plan_pass1 (
   reg [23:0] size_reg[0:3];
   reg [15:0] crnti_reg;
   reg crnti_found_reg;
-  reg [31:0] cs_word_reg[0:11];
   reg [2:0] step_reg;
   reg [13:0] frame10_reg;
   reg [20:0] nabs_reg;
@@ -173,10 +171,8 @@ module kpd_plan_pass1 (
   reg img_we_reg;
   reg [7:0] img_addr_reg;
   reg [31:0] img_wdata_reg;
-  wire [31:0] img_rdata;
   reg [6:0] copy_reg;
-  reg copy_valid_reg;
-  reg [5:0] copy_word_reg;
+  wire copy_valid;
 
   integer index;
 
@@ -199,15 +195,6 @@ module kpd_plan_pass1 (
     end
   endfunction
 
-  function [3:0] highest14;
-    input [13:0] bits;
-    integer i;
-    begin
-      highest14 = 4'd0;
-      for (i = 0; i < 14; i = i + 1) if (bits[i]) highest14 = i[3:0];
-    end
-  endfunction
-
   function [2:0] lowest8;
     input [7:0] bits;
     integer i;
@@ -217,46 +204,21 @@ module kpd_plan_pass1 (
     end
   endfunction
 
-  function [5:0] popcount45;
-    input [44:0] bits;
-    integer i;
-    begin
-      popcount45 = 6'd0;
-      for (i = 0; i < 45; i = i + 1) popcount45 = popcount45 + {5'd0, bits[i]};
-    end
-  endfunction
-
-  function [5:0] highest45;
-    input [44:0] bits;
-    integer i;
-    begin
-      highest45 = 6'd0;
-      for (i = 0; i < 45; i = i + 1) if (bits[i]) highest45 = i[5:0];
-    end
-  endfunction
-
-  // occasions of duration d starting at a bitmap, as a symbol span
-  function [13:0] spread;
-    input [13:0] starts;
-    input [1:0] d;
-    begin
-      spread = starts | ((d >= 2'd2) ? {starts[12:0], 1'b0} : 14'd0) |
-          ((d == 2'd3) ? {starts[11:0], 2'b00} : 14'd0);
-    end
-  endfunction
-
-  // snapshot image, 64 words per cell
-  kpd_ram_sp #(
-      .DEPTH (256),
-      .WIDTH (32),
-      .ADDR_W(8)
-  ) u_image (
-      .clk  (clk),
-      .en   (img_en_reg),
-      .we   (img_we_reg),
-      .addr (img_addr_reg),
-      .wdata(img_wdata_reg),
-      .rdata(img_rdata)
+  kpd_plan_snapshot u_snapshot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .img_en      (img_en_reg),
+      .img_we      (img_we_reg),
+      .img_addr    (img_addr_reg),
+      .img_wdata   (img_wdata_reg),
+      .cell_index  (cell_reg),
+      .ctx         (wctx_reg),
+      .first_sym   (wfirst_reg),
+      .last_sym    (wlast_reg),
+      .copy_valid  (copy_valid),
+      .snap_wr_en  (snap_wr_en),
+      .snap_wr_addr(snap_wr_addr),
+      .snap_wr_data(snap_wr_data)
   );
 
   // current cell fields
@@ -280,28 +242,51 @@ module kpd_plan_pass1 (
   end
 
   // CORESET fields of the current k
-  wire [31:0] cw0 = cs_word_reg[{cs_reg, 2'd0}];
-  wire [31:0] cw1 = cs_word_reg[{cs_reg, 2'd1}];
+  wire cs_word_we = (state_reg == S_LOAD) && rsp_valid_reg && (rsp_tag_reg >= TAG_CORESET);
   wire [3:0] cs_slot = {cell_reg, 1'b0} + {2'd0, cell_reg} + {2'd0, cs_reg};
-  wire [1:0] cs_bundle_code = cs_word_reg[{cs_reg, 2'd2}][1:0];
-  wire [1:0] cs_ilv_code = cs_word_reg[{cs_reg, 2'd2}][3:2];
-  wire [8:0] cs_shift = cs_word_reg[{cs_reg, 2'd2}][16:8];
-  wire [3:0] cs_qcl = cs_word_reg[{cs_reg, 2'd2}][23:20];
-  wire [16:0] cs_dmrs = cs_word_reg[{cs_reg, 2'd3}][16:0];
-  wire [44:0] cs_bitmap = {cw1[12:0], cw0};
-  wire [8:0] cs_offset = cw1[24:16];
-  wire [1:0] cs_duration = cw1[27:26];
-  wire cs_interleaved = cw1[28];
-  wire cs_valid = cw1[31];
-  wire [9:0] cs_last_rb = {1'b0, cs_offset} + {1'b0, high_group_reg, 3'd0} -
-      {3'd0, high_group_reg, 1'b0} + 10'd5;
-  wire cs_basic_ok = cs_valid & (groups_reg != 6'd0) & (cs_duration != 2'd0) &
-      (cs_last_rb <= LAST_RB);
-  wire cs_bundle_ok = (cs_duration == 2'd3) ? (cs_bundle_code == 2'd1 || cs_bundle_code == 2'd2) :
-      (cs_bundle_code == 2'd0 || cs_bundle_code == 2'd2);
-  wire [2:0] cs_bundle = (cs_bundle_code == 2'd0) ? 3'd2 : (cs_bundle_code == 2'd1) ? 3'd3 : 3'd6;
-  wire [2:0] cs_rows = (cs_ilv_code == 2'd0) ? 3'd2 : (cs_ilv_code == 2'd1) ? 3'd3 : 3'd6;
-  wire [15:0] cs_nid = cs_dmrs[16] ? cs_dmrs[15:0] : {6'd0, cell_id_reg};
+  wire [31:0] cw0;
+  wire [31:0] cw1;
+  wire [1:0] cs_bundle_code;
+  wire [1:0] cs_ilv_code;
+  wire [8:0] cs_shift;
+  wire [3:0] cs_qcl;
+  wire cs_scrambled;
+  wire [1:0] cs_duration;
+  wire cs_interleaved;
+  wire cs_basic_ok;
+  wire cs_bundle_ok;
+  wire [2:0] cs_bundle;
+  wire [2:0] cs_rows;
+  wire [15:0] cs_nid;
+  wire [5:0] cs_group_count;
+  wire [5:0] cs_group_high;
+
+  kpd_plan_coreset u_coreset (
+      .clk           (clk),
+      .word_we       (cs_word_we),
+      .word_index    (load_rsp_cs),
+      .word_data     (rsp_data_reg),
+      .cs            (cs_reg),
+      .cell_id       (cell_id_reg),
+      .groups        (groups_reg),
+      .high_group    (high_group_reg),
+      .word0         (cw0),
+      .word1         (cw1),
+      .bundle_code   (cs_bundle_code),
+      .ilv_code      (cs_ilv_code),
+      .shift         (cs_shift),
+      .qcl           (cs_qcl),
+      .dmrs_scrambled(cs_scrambled),
+      .duration      (cs_duration),
+      .interleaved   (cs_interleaved),
+      .basic_ok      (cs_basic_ok),
+      .bundle_ok     (cs_bundle_ok),
+      .bundle        (cs_bundle),
+      .rows          (cs_rows),
+      .nid           (cs_nid),
+      .group_count   (cs_group_count),
+      .group_high    (cs_group_high)
+  );
 
   // set fields
   wire [11:0] set_period = set_word_reg[0][11:0];
@@ -312,74 +297,70 @@ module kpd_plan_pass1 (
   wire [11:0] set_duration = set_word_reg[1][11:0];
   wire [13:0] set_symbols = set_word_reg[1][25:12];
   wire [7:0] set_rnti_mask = set_word_reg[2][27:20];
-  wire [3:0] set_cs_index = {cell_reg, 2'd0} - {2'd0, cell_reg} + {2'd0, set_coreset};
-  wire set_cs_ok = (set_coreset != 2'd3) && cs_usable[set_cs_index];
-  wire [1:0] set_cs_dur = cs_dur[set_cs_index*2+:2];
+  wire [3:0] cell_usable = {1'b0, cs_usable[cell_reg*3+:3]};
+  wire [7:0] cell_dur = {2'd0, cs_dur[cell_reg*6+:6]};
+  wire set_cs_ok = (set_coreset != 2'd3) && cell_usable[set_coreset];
+  wire [1:0] set_cs_dur = cell_dur[set_coreset*2+:2];
   wire [21:0] diff_raw = {1'b0, nabs_reg} - {10'd0, set_offset};
   wire [5:0] set_slot = {1'b0, cell_reg, 3'd0} + {3'd0, cell_reg, 1'b0} + {2'd0, set_reg};
 
   // QCL step
   wire [5:0] qcl_slot = {1'b0, qcl_cell_reg, 3'd0} + {3'd0, qcl_cell_reg, 1'b0} + {2'd0, qcl_set_reg};
-  wire [13:0] qcl_occ = set_occ[qcl_slot*14+:14];
-  wire [3:0] qcl_cs_index = {qcl_cell_reg, 1'b0} + {2'd0, qcl_cell_reg} +
-      {2'd0, set_cs[qcl_slot*2+:2]};
-  wire [1:0] qcl_dur = cs_dur[qcl_cs_index*2+:2];
-  wire [3:0] qcl_code = cs_qcl_reg[qcl_cs_index*4+:4];
-  wire qcl_group_start = !qcl_uss_reg && (qcl_cell_reg == 2'd0) && (qcl_set_reg == 4'd0);
-  wire [13:0] qcl_mark = qcl_group_start ? 14'd0 : mark_reg;
-  wire qcl_active = cells_reg[qcl_cell_reg] &&
-      (cell_band[qcl_cell_reg*2+:2] == qcl_group_reg) &&
-      (set_css[qcl_slot] == !qcl_uss_reg) && (qcl_occ != 14'd0);
-  reg [13:0] qcl_differ;
-  reg [13:0] qcl_conflict;
-  reg [13:0] qcl_kept;
-  reg [13:0] qcl_new_marks;
+  wire qcl_active;
+  wire [13:0] qcl_mark;
+  wire [13:0] qcl_kept;
+  wire [13:0] qcl_new_marks;
+  wire [2:0] qcl_code;
 
-
-  always @(*) begin
-    for (index = 0; index < 14; index = index + 1) begin
-      qcl_differ[index] = qcl_mark[index] & (mark_id_reg[index*3+:3] != qcl_code[2:0]);
-    end
-    // an occasion starting at s conflicts through any symbol it spans
-    qcl_conflict = qcl_differ | ((qcl_dur >= 2'd2) ? {1'b0, qcl_differ[13:1]} : 14'd0) |
-        ((qcl_dur == 2'd3) ? {2'b00, qcl_differ[13:2]} : 14'd0);
-    qcl_kept = qcl_code[3] ? (qcl_occ & ~qcl_conflict) : qcl_occ;
-    qcl_new_marks = qcl_code[3] ? (spread(qcl_kept, qcl_dur) & ~qcl_mark) : 14'd0;
-  end
+  kpd_plan_qcl u_qcl (
+      .cells     (cells_reg),
+      .cell_band (cell_band),
+      .group     (qcl_group_reg),
+      .uss       (qcl_uss_reg),
+      .cell_index(qcl_cell_reg),
+      .set       (qcl_set_reg),
+      .marks     (mark_reg),
+      .mark_ids  (mark_id_reg),
+      .set_css   (set_css),
+      .set_cs    (set_cs),
+      .set_occ   (set_occ),
+      .cs_dur    (cs_dur),
+      .cs_qcl    (cs_qcl_reg),
+      .active    (qcl_active),
+      .marks_in  (qcl_mark),
+      .kept      (qcl_kept),
+      .new_marks (qcl_new_marks),
+      .code      (qcl_code)
+  );
 
   // window step
-  wire [13:0] cell_occ_any;
-  wire [13:0] find_bits = cell_occ_any & above_reg;
-  wire [13:0] win_mask = (14'd7 << wfirst_reg);
-  wire [5:0] wset_slot = {1'b0, cell_reg, 3'd0} + {3'd0, cell_reg, 1'b0} + {2'd0, set_reg};
-  wire [13:0] wset_occ = set_occ[wset_slot*14+:14];
-  wire [5:0] wset_cs_index = {2'd0, cell_reg, 2'd0} - {4'd0, cell_reg} +
-      {4'd0, set_cs[wset_slot*2+:2]};
-  wire [1:0] wset_dur = cs_dur[wset_cs_index*2+:2];
-  wire [13:0] wset_in = wset_occ & win_mask;
-  wire [13:0] wset_late = ((wset_dur >= 2'd2) ? (14'd1 << (wfirst_reg + 4'd2)) : 14'd0) |
-      ((wset_dur == 2'd3) ? (14'd1 << (wfirst_reg + 4'd1)) : 14'd0);
-  wire [13:0] wset_cross = wset_in & wset_late;
-  wire [13:0] wset_keep = wset_in & ~wset_cross;
-  wire [3:0] wset_last = highest14(wset_keep) + {2'd0, wset_dur} - 4'd1;
-  wire [7:0] cell_free = ctx_free[cell_reg*8+:8];
-  wire [13:0] next_above = ~((14'd8 << wfirst_reg) - 14'd1);
+  wire [13:0] find_bits;
+  wire [13:0] win_mask;
+  wire [13:0] wset_occ;
+  wire [13:0] wset_cross;
+  wire [13:0] wset_keep;
+  wire [ 3:0] wset_last;
+  wire [ 7:0] cell_free;
+  wire [13:0] next_above;
 
-  genvar gs;
-  generate
-    for (gs = 0; gs < 14; gs = gs + 1) begin : g_any
-      wire [9:0] column;
-      genvar gn;
-      for (gn = 0; gn < 10; gn = gn + 1) begin : g_set
-        assign column[gn] = set_occ[((cell_reg*10)+gn)*14+gs];
-      end
-      assign cell_occ_any[gs] = |column;
-    end
-  endgenerate
-
-  // snapshot words that are always zero
-  wire copy_zero = (copy_word_reg == 6'd3) || (copy_word_reg == 6'd18) ||
-      (copy_word_reg == 6'd19) || (copy_word_reg >= 6'd48);
+  kpd_plan_window u_window (
+      .cell_index   (cell_reg),
+      .set          (set_reg),
+      .above        (above_reg),
+      .first        (wfirst_reg),
+      .set_cs       (set_cs),
+      .set_occ      (set_occ),
+      .cs_dur       (cs_dur),
+      .ctx_free     (ctx_free),
+      .find_bits    (find_bits),
+      .win_mask     (win_mask),
+      .set_occasions(wset_occ),
+      .set_cross    (wset_cross),
+      .set_keep     (wset_keep),
+      .set_last     (wset_last),
+      .cell_free    (cell_free),
+      .next_above   (next_above)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -412,17 +393,12 @@ module kpd_plan_pass1 (
       m_win_slot <= {`KPD_SLOT_W{1'b0}};
       m_win_first_sym <= {`KPD_SYM_W{1'b0}};
       m_win_last_sym <= {`KPD_SYM_W{1'b0}};
-      snap_wr_en <= 1'b0;
-      snap_wr_addr <= {`KPD_SNAP_ADDR_W{1'b0}};
-      snap_wr_data <= 32'd0;
       err_add <= {(2 * `KPD_CAUSE_W) {1'b0}};
       img_en_reg <= 1'b0;
       img_we_reg <= 1'b0;
       img_addr_reg <= 8'd0;
       img_wdata_reg <= 32'd0;
       copy_reg <= 7'd0;
-      copy_valid_reg <= 1'b0;
-      copy_word_reg <= 6'd0;
       bwp_valid_reg <= 1'b0;
       mu_reg <= 3'd0;
       cell_id_reg <= 10'd0;
@@ -475,7 +451,6 @@ module kpd_plan_pass1 (
       rd_en <= 1'b0;
       cell_done <= 1'b0;
       div_start <= 1'b0;
-      snap_wr_en <= 1'b0;
       img_en_reg <= 1'b0;
       img_we_reg <= 1'b0;
       err_add <= {(2 * `KPD_CAUSE_W) {1'b0}};
@@ -486,17 +461,6 @@ module kpd_plan_pass1 (
       rsp_valid_reg <= q1_valid_reg;
       rsp_tag_reg <= q1_tag_reg;
       rsp_data_reg <= rd_data;
-
-      // snapshot copy, image data one cycle after the read
-      copy_valid_reg <= img_en_reg & ~img_we_reg;
-      copy_word_reg <= img_addr_reg[5:0];
-      if (copy_valid_reg) begin
-        snap_wr_en   <= 1'b1;
-        snap_wr_addr <= {cell_reg, wctx_reg, copy_word_reg};
-        if (copy_word_reg == `KPD_SW_WINDOW) snap_wr_data <= {24'd0, wlast_reg, wfirst_reg};
-        else if (copy_zero) snap_wr_data <= 32'd0;
-        else snap_wr_data <= img_rdata;
-      end
 
       case (state_reg)
         S_IDLE: begin
@@ -552,8 +516,6 @@ module kpd_plan_pass1 (
                 crnti_found_reg <= 1'b1;
                 crnti_reg <= rsp_data_reg[15:0];
               end
-            end else begin
-              cs_word_reg[load_rsp_cs] <= rsp_data_reg;
             end
             if (rsp_tag_reg == LOAD_READS - 6'd1) begin
               step_reg  <= 3'd0;
@@ -608,8 +570,8 @@ module kpd_plan_pass1 (
 
         // CORESET geometry
         S_CS_A: begin
-          groups_reg <= popcount45(cs_bitmap);
-          high_group_reg <= highest45(cs_bitmap);
+          groups_reg <= cs_group_count;
+          high_group_reg <= cs_group_high;
           state_reg <= S_CS_B;
         end
 
@@ -699,7 +661,7 @@ module kpd_plan_pass1 (
             cs_usable[cs_slot] <= usable_reg;
             cs_nce[cs_slot*8+:8] <= nce_reg;
             cs_dur[cs_slot*2+:2] <= cs_duration;
-            cs_scr[cs_slot] <= cs_dmrs[16];
+            cs_scr[cs_slot] <= cs_scrambled;
             cs_qcl_reg[cs_slot*4+:4] <= cs_qcl;
           end
           if (step_reg == 3'd3) begin
@@ -785,7 +747,7 @@ module kpd_plan_pass1 (
             set_occ[qcl_slot*14+:14] <= qcl_kept;
             mark_reg <= qcl_mark | qcl_new_marks;
             for (index = 0; index < 14; index = index + 1) begin
-              if (qcl_new_marks[index]) mark_id_reg[index*3+:3] <= qcl_code[2:0];
+              if (qcl_new_marks[index]) mark_id_reg[index*3+:3] <= qcl_code;
             end
           end else begin
             mark_reg <= qcl_mark;
@@ -836,7 +798,7 @@ module kpd_plan_pass1 (
         end
 
         S_WSET: begin
-          set_occ[wset_slot*14+:14] <= wset_occ & ~wset_cross;
+          set_occ[set_slot*14+:14] <= wset_occ & ~wset_cross;
           err_add[`KPD_E_OCC_CROSSING*2+:2] <= {1'b0, |(wset_cross & (14'd1 << (wfirst_reg + 4'd1)))} +
               {1'b0, |(wset_cross & (14'd1 << (wfirst_reg + 4'd2)))};
           if (wset_keep != 14'd0) begin
@@ -873,7 +835,7 @@ module kpd_plan_pass1 (
             img_en_reg <= 1'b1;
             img_addr_reg <= {cell_reg, copy_reg[5:0]};
             copy_reg <= copy_reg + 7'd1;
-          end else if (!img_en_reg && !copy_valid_reg) begin
+          end else if (!img_en_reg && !copy_valid) begin
             m_win_valid <= 1'b1;
             m_win_cell <= cell_reg;
             m_win_ctx <= wctx_reg;

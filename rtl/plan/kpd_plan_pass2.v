@@ -104,6 +104,7 @@ module kpd_plan_pass2 (
 
   reg [4:0] state_reg;
   reg [`KPD_CELL_W-1:0] cell_reg;
+  reg [1:0] mu_index_reg;
   reg div_wait_reg;
   reg [2:0] step_reg;
 
@@ -159,8 +160,7 @@ module kpd_plan_pass2 (
   reg [2:0] y_valid_reg;
   reg [16:0] mul_x_reg;
   reg [16:0] mul_y_reg;
-  reg [25:0] mul_lo_reg;
-  reg [24:0] mul_hi_reg;
+  wire [33:0] mul_product;
 
   // counts and checkpoint
   reg [6:0] dec_count_reg;
@@ -206,8 +206,6 @@ module kpd_plan_pass2 (
   reg map_wait_reg;
   reg [3:0] clear_reg;
   reg [1:0] commit_reg;
-
-  integer index;
 
   assign busy = (state_reg != S_IDLE);
 
@@ -280,29 +278,98 @@ module kpd_plan_pass2 (
       .rdata(map_rdata)
   );
 
+  kpd_plan_modmul u_modmul (
+      .clk    (clk),
+      .x      (mul_x_reg),
+      .y      (mul_y_reg),
+      .product(mul_product)
+  );
+
   // cell and set fields
-  wire [1:0] mu_index = (cell_mu[cell_reg*3+:3] > 3'd3) ? 2'd3 : cell_mu[cell_reg*3+:2];
-  wire [5:0] m_max = cfg_m_max[mu_index*6+:6];
-  wire [7:0] c_max = cfg_c_max[mu_index*8+:8];
-  wire [3:0] n_cells_mu = cfg_n_cells[mu_index*4+:4];
+  wire [3:0] visit_set;
+  wire [13:0] visit_occ;
+  wire visit_css;
+  wire visit_live;
+  wire [1:0] coreset;
+  wire [7:0] nce;
+  wire [1:0] duration;
+  wire scrambled;
+  wire [16:0] y_value;
+  wire y_valid;
+  wire [3:0] al_count;
+  wire [3:0] cell_win_valid;
+  wire [11:0] cell_win_ctx;
+  wire [1:0] sym_win;
+
+  kpd_plan_visit u_visit (
+      .cell_index    (cell_reg),
+      .visit         (visit_reg),
+      .sym           (sym_reg),
+      .al            (al_reg),
+      .set_css       (set_css),
+      .set_cs        (set_cs),
+      .set_occ       (set_occ),
+      .cs_nce        (cs_nce),
+      .cs_dur        (cs_dur),
+      .cs_scr        (cs_scr),
+      .win_valid     (win_valid),
+      .win_ctx       (win_ctx),
+      .win_first     (win_first),
+      .y_table       (y_reg),
+      .y_valid_table (y_valid_reg),
+      .cand          (cand_reg),
+      .visit_set     (visit_set),
+      .visit_occ     (visit_occ),
+      .visit_css     (visit_css),
+      .visit_live    (visit_live),
+      .coreset       (coreset),
+      .nce           (nce),
+      .duration      (duration),
+      .scrambled     (scrambled),
+      .y_value       (y_value),
+      .y_valid       (y_valid),
+      .al_count      (al_count),
+      .cell_win_valid(cell_win_valid),
+      .cell_win_ctx  (cell_win_ctx),
+      .sym_win       (sym_win)
+  );
+
+  // The numerology index is registered at the start, so the select of the
+  // cell's numerology is not in front of the limit products of S_LIM_B.
+  wire [ 1:0] mu_index = (cell_mu[start_cell*3+:3] > 3'd3) ? 2'd3 : cell_mu[start_cell*3+:2];
+  wire [ 5:0] m_max = cfg_m_max[mu_index_reg*6+:6];
+  wire [ 7:0] c_max = cfg_c_max[mu_index_reg*8+:8];
+  wire [ 3:0] n_cells_mu = cfg_n_cells[mu_index_reg*4+:4];
+  // The input count only selects one of the multiples of cap_c_reg, so the
+  // configuration port is not in front of a multiplier.
+  reg  [16:0] cap_c_times_cells;
+
+  always @(*) begin
+    case (n_cells_mu)
+      4'd0: cap_c_times_cells = 17'd0;
+      4'd1: cap_c_times_cells = {4'd0, cap_c_reg};
+      4'd2: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd2;
+      4'd3: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd3;
+      4'd4: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd4;
+      4'd5: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd5;
+      4'd6: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd6;
+      4'd7: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd7;
+      4'd8: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd8;
+      4'd9: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd9;
+      4'd10: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd10;
+      4'd11: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd11;
+      4'd12: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd12;
+      4'd13: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd13;
+      4'd14: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd14;
+      default: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd15;
+    endcase
+  end
+
   wire [1:0] bwp = cell_bwp[cell_reg*2+:2];
   wire [6:0] slot = cell_slot[cell_reg*7+:7];
-  wire [3:0] visit_set = (visit_reg >= 5'd10) ? visit_reg[3:0] - 4'd10 : visit_reg[3:0];
-  wire visit_uss = (visit_reg >= 5'd10);
-  wire [5:0] set_slot = {1'b0, cell_reg, 3'd0} + {3'd0, cell_reg, 1'b0} + {2'd0, visit_set};
-  wire [13:0] visit_occ = set_occ[set_slot*14+:14];
-  wire visit_css = set_css[set_slot];
-  wire visit_live = (visit_reg < 5'd20) && (visit_occ != 14'd0) && (visit_css == !visit_uss);
-  wire [1:0] coreset = set_cs[set_slot*2+:2];
-  wire [3:0] cs_slot = {cell_reg, 1'b0} + {2'd0, cell_reg} + {2'd0, coreset};
-  wire [7:0] nce = cs_nce[cs_slot*8+:8];
-  wire [1:0] duration = cs_dur[cs_slot*2+:2];
-  wire scrambled = !visit_css && cs_scr[cs_slot];
-  wire [16:0] y_value = visit_css ? 17'd0 : y_reg[coreset*17+:17];
   wire [7:0] set_base = 8'h68 + {2'd0, bwp, 4'd0} + {3'd0, bwp, 3'd0} + {4'd0, bwp, 2'd0} +
       {5'd0, bwp, 1'b0};
   wire [7:0] cs_base = 8'h20 + {3'd0, bwp, 3'd0} + {3'd0, bwp, 3'd0} + {5'd0, bwp, 1'b0};
-  wire [3:0] al_count = cand_reg[al_reg*4+:4];
   wire [8:0] al_size = 9'd1 << al_reg;
   wire [15:0] al_ones = 16'hffff >> (5'd16 - al_size[4:0]);
   wire [7:0] cce_next = div_remainder[7:0] << al_reg;
@@ -313,20 +380,6 @@ module kpd_plan_pass2 (
   wire [11:0] e_bits = 12'd108 << al_reg;
   wire [7:0] size_rnti = set_rnti_reg & size_rnti_reg[size_reg];
   wire [3:0] last_sym = sym_reg + {2'd0, duration} - 4'd1;
-  wire [3:0] win_base = {cell_reg, 2'd0};
-  wire [3:0] cell_win_valid = win_valid[win_base+:4];
-  wire [15:0] cell_win_first = win_first[win_base*4+:16];
-  wire [11:0] cell_win_ctx = win_ctx[win_base*3+:12];
-  reg [1:0] sym_win;
-  reg [3:0] win_hit;
-
-  always @(*) begin
-    for (index = 0; index < 4; index = index + 1) begin
-      win_hit[index] = cell_win_valid[index] && (sym_reg >= cell_win_first[index*4+:4]) &&
-          (sym_reg <= cell_win_first[index*4+:4] + 4'd2);
-    end
-    sym_win = win_hit[0] ? 2'd0 : win_hit[1] ? 2'd1 : win_hit[2] ? 2'd2 : win_hit[3] ? 2'd3 : 2'd0;
-  end
 
   wire [2:0] ctx = cell_win_ctx[win_reg*3+:3];
   wire [6:0] c_count = c_count_reg[win_reg*7+:7];
@@ -417,8 +470,7 @@ module kpd_plan_pass2 (
       y_valid_reg <= 3'd0;
       mul_x_reg <= 17'd0;
       mul_y_reg <= 17'd0;
-      mul_lo_reg <= 26'd0;
-      mul_hi_reg <= 25'd0;
+      mu_index_reg <= 2'd0;
       dec_count_reg <= 7'd0;
       cce_count_reg <= 9'd0;
       c_count_reg <= 28'd0;
@@ -482,14 +534,11 @@ module kpd_plan_pass2 (
       rsp_tag_reg <= q1_tag_reg;
       rsp_data_reg <= rd_data;
 
-      // multiplier, two partial products and then their sum
-      mul_lo_reg <= mul_x_reg * mul_y_reg[8:0];
-      mul_hi_reg <= mul_x_reg * mul_y_reg[16:9];
-
       case (state_reg)
         S_IDLE: begin
           if (start) begin
             cell_reg <= start_cell;
+            mu_index_reg <= mu_index;
             cam_clear_reg <= 1'b1;
             dec_count_reg <= 7'd0;
             cce_count_reg <= 9'd0;
@@ -515,7 +564,7 @@ module kpd_plan_pass2 (
 
         S_LIM_B: begin
           prod_m_reg <= {6'd0, cap_m_reg} * {13'd0, n_cells_mu};
-          prod_c_reg <= {4'd0, cap_c_reg} * {13'd0, n_cells_mu};
+          prod_c_reg <= cap_c_times_cells;
           if (cell_sum_reg > {1'b0, cfg_n_cap}) state_reg <= S_LIM_M;
           else state_reg <= S_SIZES;
           issue_reg <= 3'd0;
@@ -607,7 +656,7 @@ module kpd_plan_pass2 (
               cand_reg <= rsp_data_reg[19:0];
               set_rnti_reg <= rsp_data_reg[27:20];
               issue_reg <= 3'd0;
-              if (!visit_css && !y_valid_reg[coreset]) state_reg <= S_HASH_RD;
+              if (!visit_css && !y_valid) state_reg <= S_HASH_RD;
               else state_reg <= S_OCC;
             end
           end
@@ -710,7 +759,7 @@ module kpd_plan_pass2 (
           end else if (!div_wait_reg) begin
             div_start <= 1'b1;
             div_size <= DIV_SIZE_34;
-            div_dividend <= {8'd0, mul_lo_reg} + {mul_hi_reg, 9'd0};
+            div_dividend <= mul_product;
             div_divisor <= hash_mod_reg;
             div_wait_reg <= 1'b1;
           end else if (div_done) begin

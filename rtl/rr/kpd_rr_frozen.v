@@ -77,6 +77,8 @@ module kpd_rr_frozen (
   reg  [          1:0] state_reg;
   reg  [ `KPD_K_W-1:0] k_reg;
   reg  [         10:0] e_reg;
+  reg  [         12:0] high_offset_reg;
+  reg  [         13:0] low_offset_reg;
   reg  [          3:0] n_reg;
   reg                  repeat_reg;
   reg                  puncture_reg;
@@ -119,24 +121,38 @@ module kpd_rr_frozen (
   // mode and the bounds of the rate-matching set
   wire [10:0] n_value;
   wire [13:0] e_times7;
-  wire [12:0] three_n;
-  wire [12:0] two_e;
-  wire [13:0] nine_n;
-  wire [13:0] four_e;
-  // verilator lint_off UNUSEDSIGNAL
-  // the low bits drop out of the ceiling divisions by 4 and 16
-  wire [12:0] t_high;
-  wire [13:0] t_low;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [12:0] high_offset;
+  wire [13:0] low_offset;
 
-  assign n_value  = 11'd1 << n_reg;
-  assign e_times7 = {e_reg, 3'd0} - {3'd0, e_reg};
-  assign three_n  = {1'b0, n_value, 1'b0} + {2'b0, n_value};
-  assign two_e    = {1'b0, e_reg, 1'b0};
-  assign nine_n   = {n_value, 3'd0} + {3'b0, n_value};
-  assign four_e   = {1'b0, e_reg, 2'd0};
-  assign t_high   = three_n - two_e + 13'd3;
-  assign t_low    = nine_n - four_e + 14'd15;
+  assign n_value     = 11'd1 << n_reg;
+  assign e_times7    = {e_reg, 3'd0} - {3'd0, e_reg};
+  // The E terms of the bounds depend on the AL alone, so they are formed at
+  // the start and only one adder is left after the shift by n.
+  assign high_offset = 13'd3 - {1'b0, e_value, 1'b0};
+  assign low_offset  = 14'd15 - {1'b0, e_value, 2'd0};
+
+  // The bound is formed for every n with n_value as a constant, and n_reg
+  // only selects the result.
+  wire [16*10-1:0] t_by_n;
+
+  genvar n_option;
+  generate
+    // n_value is zero past 10, and the bound is then the offset alone
+    for (n_option = 11; n_option < 16; n_option = n_option + 1) begin : g_no_bound
+      assign t_by_n[n_option*10+:10] = high_offset_reg[11:2];
+    end
+    for (n_option = 0; n_option < 11; n_option = n_option + 1) begin : g_bound
+      localparam [10:0] N_VALUE = 11'd1 << n_option;
+      localparam [12:0] THREE_N = {1'b0, N_VALUE, 1'b0} | {2'b0, N_VALUE};
+      localparam [13:0] NINE_N = {N_VALUE, 3'd0} | {3'b0, N_VALUE};
+      // verilator lint_off UNUSEDSIGNAL
+      // the low bits drop out of the ceiling divisions by 4 and 16
+      wire [12:0] high = THREE_N + high_offset_reg;
+      wire [13:0] low = NINE_N + low_offset_reg;
+      // verilator lint_on UNUSEDSIGNAL
+      assign t_by_n[n_option*10+:10] = ({e_reg, 2'd0} >= THREE_N) ? high[11:2] : low[13:4];
+    end
+  endgenerate
 
   // rate-matching set membership of one row
   wire [ROW_POS*POS_W-1:0] row_pos;
@@ -171,16 +187,26 @@ module kpd_rr_frozen (
   reg [ROW_POS*POS_W-1:0] take_pos_reg;
   reg [      ROW_POS-1:0] take;
   reg [              4:0] ahead;
-  reg [              8:0] taken;
+  reg [              4:0] elig_count;
+  reg [              8:0] remaining_next;
 
   always @* begin
     ahead = 5'd0;
-    taken = 9'd0;
     for (idx = ROW_POS - 1; idx >= 0; idx = idx - 1) begin
       take[idx] = elig_reg[idx] & ({4'd0, ahead} < remaining_reg);
       ahead     = ahead + {4'd0, elig_reg[idx]};
-      taken     = taken + {8'd0, take[idx]};
     end
+  end
+
+  // The row takes min(eligible, remaining) entries, so the quota is
+  // updated from the popcount alone and not from the take vector.
+  always @* begin
+    elig_count = 5'd0;
+    for (idx = 0; idx < ROW_POS; idx = idx + 1) begin
+      elig_count = elig_count + {4'd0, elig_reg[idx]};
+    end
+    if ({4'd0, elig_count} >= remaining_reg) remaining_next = 9'd0;
+    else remaining_next = remaining_reg - {4'd0, elig_count};
   end
 
   // information set update
@@ -226,9 +252,11 @@ module kpd_rr_frozen (
     case (state_reg)
       W_IDLE: begin
         if (start) begin
-          k_reg <= k;
-          e_reg <= e_value;
-          n_reg <= n_min;
+          k_reg           <= k;
+          e_reg           <= e_value;
+          n_reg           <= n_min;
+          high_offset_reg <= high_offset;
+          low_offset_reg  <= low_offset;
         end
         row_reg   <= ROWS[4:0] - 5'd1;
         drain_reg <= 3'd0;
@@ -237,7 +265,7 @@ module kpd_rr_frozen (
         repeat_reg   <= (e_reg >= n_value);
         puncture_reg <= (e_reg < n_value) & ({2'b0, k_reg, 4'd0} <= e_times7);
         skip_reg     <= n_value[9:0] - e_reg[9:0];
-        t_reg        <= ({e_reg, 2'd0} >= three_n) ? t_high[11:2] : t_low[13:4];
+        t_reg        <= t_by_n[n_reg*10+:10];
       end
       W_WALK:  row_reg <= row_reg - 5'd1;
       default: drain_reg <= drain_reg + 3'd1;
@@ -250,7 +278,7 @@ module kpd_rr_frozen (
     take_reg     <= elig_valid_reg ? take : {ROW_POS{1'b0}};
     take_pos_reg <= elig_pos_reg;
     if (state_reg == W_IDLE) remaining_reg <= {1'b0, k};
-    else if (elig_valid_reg) remaining_reg <= remaining_reg - taken;
+    else if (elig_valid_reg) remaining_reg <= remaining_next;
     if (state_reg == W_PARAM) info_reg <= {`KPD_NMAX{1'b0}};
     else info_reg <= info_set;
   end

@@ -1,8 +1,14 @@
-rtl/plan/kpd_plan.v
+rtl/common/kpd_ram_sp.v
+rtl/common/kpd_fifo.v
+rtl/plan/kpd_plan_coreset.v
+rtl/plan/kpd_plan_qcl.v
+rtl/plan/kpd_plan_window.v
+rtl/plan/kpd_plan_snapshot.v
 rtl/plan/kpd_plan_pass1.v
+rtl/plan/kpd_plan_modmul.v
+rtl/plan/kpd_plan_visit.v
 rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan_div.v
 rtl/plan/kpd_plan_cam.v
-rtl/common/kpd_ram_sp.v
-rtl/common/kpd_fifo.v
+rtl/plan/kpd_plan.v
 dv/sva/kpd_plan_checker.sv
