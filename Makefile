@@ -15,10 +15,12 @@ PYTHON    ?= python3
 # unit and top-level test fragments
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+-include dv/tb/perf.mk
 include dv/scripts/mutants.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
-TESTS      := tables $(UNIT_TESTS) top top-sim
+TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \
+              perf-decoder perf-occasion perf-plan perf-occupancy
 
 .PHONY: all lint lint-verilator lint-slang test elab tables check-tables clean
 
@@ -47,8 +49,8 @@ test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
 	@for t in $(TESTS); do \
-	  echo "== test-$$t"; \
-	  ( $(MAKE) --no-print-directory test-$$t 2>&1; echo $$? > $(BUILD)/logs/$$t.rc ) \
+	  echo "== $$t"; \
+	  ( $(MAKE) --no-print-directory $$t 2>&1; echo $$? > $(BUILD)/logs/$$t.rc ) \
 	    | tee $(BUILD)/logs/$$t.log; \
 	done
 	@$(PYTHON) dv/scripts/summarize.py $(BUILD)/logs doc/known_issues.rst

@@ -44,9 +44,9 @@ def main():
                 failed.append(name)
                 target_failures += 1
         if results == 0:
-            failed.append("test-%s (exit %d, no test result)" % (target, rc))
+            failed.append("%s (exit %d, no test result)" % (target, rc))
         elif rc != 0 and target_failures == 0:
-            failed.append("test-%s (exit %d)" % (target, rc))
+            failed.append("%s (exit %d)" % (target, rc))
     for name in known_failed:
         print("known failure: %s (listed in doc/known_issues.rst)" % name)
     for name in fixed:
