@@ -17,6 +17,7 @@ PYTHON    ?= python3
 -include dv/tb/tb.mk
 -include dv/tb/perf.mk
 include dv/scripts/mutants.mk
+-include dv/scripts/coverage.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \
