@@ -18,6 +18,7 @@ PYTHON    ?= python3
 -include dv/tb/perf.mk
 include dv/scripts/mutants.mk
 -include dv/scripts/coverage.mk
+-include dv/unit/model/bler.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \

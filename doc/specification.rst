@@ -318,40 +318,143 @@ DCI has no parity-check bits.
 Decoder
 -------
 
-The decoder is a CRC-aided list decoder with list size 8. It decodes ``u_0``
-to ``u_(N-1)`` in order on the tree of ``G_N = F^(x n)``,
-``F = [[1, 0], [1, 1]]``. A node with LLRs ``a_0 .. a_(2m-1)`` gives its left
-child ``f(a_i, a_(i+m))`` and its right child ``g(a_i, a_(i+m), b_i)``, where
-``b`` are the left child's partial sums. The node's partial sums are
-``b_i XOR b'_i`` and ``b'_i``, with ``b'`` from the right child.
+The decoder is a fast simplified successive-cancellation list decoder
+(Fast-SSCL) with list size 8. The CRC selects among its eight paths later,
+in ``kpd_crc``. It decodes ``u_0`` to ``u_(N-1)`` in order on the tree of
+``G_N = F^(x n)``, ``F = [[1, 0], [1, 1]]``, but stops the descent at the
+special nodes below and decides a whole node at once. A node with LLRs
+``a_0 .. a_(2m-1)`` gives its left child ``f(a_i, a_(i+m))`` and its right
+child ``g(a_i, a_(i+m), b_i)``, where ``b`` are the left child's partial
+sums. The node's partial sums are ``b_i XOR b'_i`` and ``b'_i``, with ``b'``
+from the right child.
 
 * ``f(a, b) = s(a) s(b) min(|a|, |b|)`` with ``s(x) = -1`` for ``x < 0`` and
   ``+1`` otherwise.
 * ``g(a, b, u) = sat(b + a)`` for ``u = 0`` and ``sat(b - a)`` for ``u = 1``,
   with ``sat`` limiting to -127 to 127.
-* A channel LLR of -128 is taken as -127. Internal LLRs are 8 bits. Path metrics are 12 bits, unsigned, and every
-  addition saturates at 4095.
-* The hard decision of ``a`` is 1 for ``a < 0`` and 0 otherwise.
+* Channel LLRs are saturated to -127 to 127 on entry. Internal LLRs are
+  8 bits. Path metrics are 12 bits, unsigned, and every addition saturates
+  at 4095. Every metric increment is zero or positive, so the order in which
+  a sum is accumulated never changes the saturated result. These widths cost
+  less than 0.25 dB at 1 % BLER against a floating-point list-8 decoder
+  (``bler.rst``).
+* The hard decision ``h(a)`` is 1 for ``a < 0`` and 0 otherwise.
 
-Decoding starts with one active path, path 0, with metric 0. At a frozen
-leaf every active path decides 0 and adds ``|a|`` to its metric when the hard
-decision is 1. At an information leaf every active path ``l`` forms two
-candidates: the hard decision with unchanged metric (candidate index
-``2l``) and the flipped decision with metric plus ``|a|`` (index
-``2l + 1``). The candidates are sorted by metric, then candidate index,
-ascending, and the first ``min(2 x active, 8)`` survive. The candidate of
-rank ``r`` becomes path ``r``, inheriting its parent's LLRs, partial sums and
-decisions. The LLR memories use lazy pointer copy, so this costs no copying
-of LLRs.
+Node tree
+~~~~~~~~~
+
+The node tree depends only on the frozen mask, so it is built once per
+decode. The walk starts at the root. For a subtree of ``s`` leaves, the first
+row of the table below whose condition holds makes the whole subtree one
+node. If none holds, the walk descends into the left child and then into the
+right child.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Node
+     - Size ``s``
+     - Leaves of the subtree
+   * - rate-0
+     - any
+     - every leaf frozen
+   * - rate-1
+     - 2 to 32
+     - every leaf information
+   * - repetition
+     - 2 to 32
+     - only the last leaf information
+   * - SPC
+     - 4 to 32
+     - only the first leaf frozen
+   * - information leaf
+     - 1
+     - an information leaf
+
+At ``s = 2`` the repetition and SPC conditions describe the same code, and
+the table order makes such a node a repetition node. A frozen leaf is a
+rate-0 node of size 1. For example, eight leaves frozen as ``F F F I F I I I``
+(``F`` frozen, ``I`` information) that are not all one node give a
+repetition node of size 4 followed by an SPC node of size 4.
+
+Node decisions
+~~~~~~~~~~~~~~
+
+The decoder computes a node's LLRs ``a_0 .. a_(s-1)`` with ``f`` and ``g``
+as above and decides the node's codeword bits ``x_0 .. x_(s-1)``, which are
+the node's partial sums. The node's information bits are ``u = x G_s`` over
+GF(2), taken at the node's information leaves in ascending order and
+appended to the path's decisions. A repetition node gives its one bit and an
+SPC node gives ``u_1 .. u_(s-1)``.
+
+The reliability order of a node on a path is its positions sorted by
+``|a_i|`` ascending, ties to the lower ``i``. We call them ``p_0, p_1, ..``
+(``p_0`` is the least reliable). Every path has its own LLRs and so its own
+order.
+
+A split forms two candidates from every active path ``l``: candidate ``2l``
+keeps the path's bits (the unflipped candidate) and candidate ``2l + 1``
+takes the change that the node's rule gives (the flipped candidate). The
+candidates are sorted by metric, then candidate index, ascending, which sends
+ties to the lower path index and then to the unflipped candidate. The first
+``min(2 x active, 8)`` survive, and the candidate of rank ``r`` becomes path
+``r``. It inherits its parent's LLRs, partial sums, decisions, node bits
+``x``, reliability order and parity flag. The LLR memories use lazy pointer
+copy, so this costs no copying of LLRs. The sort takes at most 16
+candidates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Node
+     - Rule for every active path
+   * - rate-0
+     - ``x = 0``. The metric grows by the sum of ``|a_i|`` over every ``i``
+       with ``a_i < 0``. There is no split.
+   * - information leaf
+     - One split. The unflipped candidate decides ``u = h(a_0)`` with
+       unchanged metric, the flipped one ``u = 1 - h(a_0)`` with the metric
+       plus ``|a_0|``.
+   * - rate-1
+     - ``x_i = h(a_i)`` at first, then ``min(7, s)`` splits on ``p_0`` to
+       ``p_(min(7, s) - 1)`` in that order. The flipped candidate of the
+       split on ``p_t`` inverts ``x_(p_t)`` and adds ``|a_(p_t)|``.
+   * - repetition
+     - The costs are ``P_0``, the sum of ``|a_i|`` over ``a_i < 0``, and
+       ``P_1``, the sum of ``|a_i|`` over ``a_i > 0``. Both fit 12 bits
+       (``32 x 127 = 4064``). The preferred bit ``v`` is 1 when ``P_1 < P_0``
+       and 0 otherwise. One split: the unflipped candidate takes ``x_i = v``
+       for every ``i`` with the metric plus ``P_v``, the flipped one
+       ``x_i = 1 - v`` with the metric plus ``P_(1-v)``.
+   * - SPC
+     - ``x_i = h(a_i)`` at first. If the parity ``q`` (XOR of every
+       ``h(a_i)``) is 1, ``x_(p_0)`` is inverted and the metric grows by
+       ``|a_(p_0)|``. The path's parity flag ``c`` starts at ``q`` and marks
+       ``x_(p_0) != h(a_(p_0))``. Then come ``min(8, s - 1)`` splits on
+       ``p_1`` to ``p_(min(8, s - 1))`` in that order. The flipped candidate
+       of the split on ``p_t`` inverts both ``x_(p_t)`` and ``x_(p_0)``,
+       inverts ``c``, and adds ``|a_(p_t)| + |a_(p_0)|`` when ``c`` was 0
+       and ``|a_(p_t)| - |a_(p_0)|`` when ``c`` was 1.
+
+Every SPC candidate has even parity, and its metric increment is never
+negative because ``|a_(p_t)| >= |a_(p_0)|``. The bit ``p_0`` is never split
+on by itself because it carries the parity, so an SPC node of eight bits or
+fewer splits ``s - 1`` times and a larger one eight times. The information
+leaf is a rate-1 node of size 1, and a tree of leaves only decodes exactly
+like the plain list decoder.
+
+The rules need a minimum search or a sum over at most 32 LLRs of one path,
+a sort of 16 candidates and no division. The rate-0 sum of a node larger
+than 32 is accumulated over several passes of the processing elements.
 
 At the end, the eight paths are sorted by metric, then path index, and sent
 best first. Each carries its ``K`` decisions at the information positions
 in ascending position order (bit ``k`` is the ``k``-th information bit) and
-its metric.
+its metric. ``K >= 36`` always leaves eight active paths.
 
-The special nodes of Fast-SSCL (rate-0, rate-1, repetition, single parity
-check) and the second decoder are not built yet. They will change the
-metrics only where this section says so once they are.
+The second decoder instance is not built yet.
 
 The dispatcher sends each prepared candidate to an idle decoder, and the
 paths leave in sequence-number order.

@@ -275,6 +275,26 @@ std::array<Path, kList> scl_decode(int code_length, const std::vector<int>& llrs
                                    const std::vector<uint8_t>& frozen, int k);
 
 // ---------------------------------------------------------------------------
+// Fast-SSCL list-8 decoder
+
+enum class NodeKind : int { kRate0 = 0, kRate1 = 1, kRepetition = 2, kSpc = 3, kLeaf = 4 };
+
+struct Node {
+  NodeKind kind = NodeKind::kLeaf;
+  int start = 0;  // first leaf
+  int size = 1;
+};
+
+constexpr int kMaxSpecialNode = 32;
+
+// Nodes of the frozen mask in SC order.
+std::vector<Node> fsscl_nodes(const std::vector<uint8_t>& frozen);
+
+// Eight paths, best first, with the special nodes of the specification.
+std::array<Path, kList> fsscl_decode(int code_length, const std::vector<int>& llrs,
+                                     const std::vector<uint8_t>& frozen, int k);
+
+// ---------------------------------------------------------------------------
 // CRC and RNTI check, results
 
 struct Result {

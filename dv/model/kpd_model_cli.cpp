@@ -6,6 +6,8 @@
 //   dci <K> <A> <rnti> <type> <E> <e_0> ..       -> hit <path> <margin> <payload bits> <metrics..>
 //                                                   or miss <metrics..>
 //   scl <N> <K> <frozen bits> <llr_0> .. <llr_N-1> -> scl <metric> <bits> (eight pairs, best first)
+//   fscl, fdci                                   -> as scl and dci, with the Fast-SSCL decoder
+//   nodes <frozen bits>                          -> nodes <kind> <start> <size> .. (kind 0..4)
 #include <iostream>
 #include <sstream>
 #include <string>
@@ -26,7 +28,7 @@ std::vector<int> read_values(std::istringstream& in, int count) {
   return values;
 }
 
-void run_dci(std::istringstream& in) {
+void run_dci(std::istringstream& in, bool fast) {
   int k, a, rnti, type, e;
   in >> k >> a >> rnti >> type >> e;
   std::vector<int> llrs = read_values(in, e);
@@ -43,7 +45,8 @@ void run_dci(std::istringstream& in) {
   snapshot.words[32] = (rnti & 0xFFFF) | (type << 16) | (1u << 31);
 
   kpd::Recovered recovered = kpd::rate_recover(k, llrs);
-  auto paths = kpd::scl_decode(recovered.n, recovered.llrs, recovered.frozen, k);
+  auto paths = fast ? kpd::fsscl_decode(recovered.n, recovered.llrs, recovered.frozen, k)
+                    : kpd::scl_decode(recovered.n, recovered.llrs, recovered.frozen, k);
   kpd::Result result = kpd::crc_check(paths, descriptor, snapshot, 0);
 
   std::ostringstream out;
@@ -75,18 +78,28 @@ int main() {
       std::cout << "recover " << recovered.n << " " << bit_string(recovered.frozen);
       for (int llr : recovered.llrs) std::cout << " " << llr;
       std::cout << "\n";
-    } else if (command == "scl") {
+    } else if (command == "scl" || command == "fscl") {
       int n, k;
       std::string frozen_text;
       in >> n >> k >> frozen_text;
       std::vector<uint8_t> frozen;
       for (char bit : frozen_text) frozen.push_back(bit == '1');
-      auto paths = kpd::scl_decode(n, read_values(in, n), frozen, k);
-      std::cout << "scl";
+      std::vector<int> llrs = read_values(in, n);
+      auto paths = command == "fscl" ? kpd::fsscl_decode(n, llrs, frozen, k) : kpd::scl_decode(n, llrs, frozen, k);
+      std::cout << command;
       for (const kpd::Path& path : paths) std::cout << " " << path.metric << " " << bit_string(path.bits);
       std::cout << "\n";
-    } else if (command == "dci") {
-      run_dci(in);
+    } else if (command == "nodes") {
+      std::string frozen_text;
+      in >> frozen_text;
+      std::vector<uint8_t> frozen;
+      for (char bit : frozen_text) frozen.push_back(bit == '1');
+      std::cout << "nodes";
+      for (const kpd::Node& node : kpd::fsscl_nodes(frozen))
+        std::cout << " " << static_cast<int>(node.kind) << " " << node.start << " " << node.size;
+      std::cout << "\n";
+    } else if (command == "dci" || command == "fdci") {
+      run_dci(in, command == "fdci");
     } else if (!command.empty()) {
       std::cout << "error unknown command " << command << "\n";
     }

@@ -14,6 +14,8 @@ from py3gpp import helper
 from py3gpp.nrPolarDecode import Polar_SC_decoder
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
+import test_fsscl
+
 SUBBLOCK = [int(x) for x in subblock_interleaving(np.arange(32))]
 RELIABILITY = [int(x) for x in helper.frozen_pos_table]
 
@@ -380,6 +382,7 @@ def main():
     parser.add_argument("--unit", help="hand-worked C++ test program")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=300)
+    parser.add_argument("--fsscl-frames", type=int, default=160, help="noisy frames per code length")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -395,6 +398,7 @@ def main():
         test_noiseless(model, tally, rng)
         test_decoder_reference(model, tally, rng)
         test_list_vs_sc(model, tally, rng, args.frames)
+        test_fsscl.run_all(model, tally, rng, args.fsscl_frames)
     except Exception as error:  # pylint: disable=broad-except
         tally.report("driver", False, f"{type(error).__name__}: {error}")
     finally:

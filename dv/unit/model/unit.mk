@@ -4,7 +4,8 @@ MODEL_DIR       := $(ROOT)/dv/model
 MODEL_BUILD     := $(ROOT)/build/model
 MODEL_CXX       ?= g++
 MODEL_CXXFLAGS  ?= -std=c++17 -O2 -Wall -Wextra -Werror
-MODEL_SOURCES   := $(MODEL_DIR)/kpd_model_fields.cpp $(MODEL_DIR)/kpd_model_decode.cpp $(MODEL_DIR)/kpd_model_plan.cpp
+MODEL_SOURCES   := $(MODEL_DIR)/kpd_model_fields.cpp $(MODEL_DIR)/kpd_model_decode.cpp $(MODEL_DIR)/kpd_model_plan.cpp \
+                   $(MODEL_DIR)/kpd_model_fsscl.cpp
 MODEL_HEADERS   := $(MODEL_DIR)/kpd_model.h $(MODEL_DIR)/kpd_model_tables.inc
 
 .PHONY: test-model model-cli
