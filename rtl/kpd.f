@@ -31,6 +31,9 @@ rtl/scl/kpd_scl_mem.v
 rtl/scl/kpd_scl_pe.v
 rtl/scl/kpd_scl_ps.v
 rtl/scl/kpd_scl_sort.v
+rtl/scl/kpd_scl_node.v
+rtl/scl/kpd_scl_min.v
+rtl/scl/kpd_scl_slot.v
 rtl/scl/kpd_scl_dec.v
 rtl/scl/kpd_scl.v
 rtl/crc/kpd_crc_path.v

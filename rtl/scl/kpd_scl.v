@@ -33,6 +33,7 @@ module kpd_scl #(
 
   localparam BUFFERS = DECODERS + 1;
   localparam BUF_W = (BUFFERS > 2) ? $clog2(BUFFERS) : 1;
+  localparam BUF_SLOTS = 1 << BUF_W;
   localparam DEC_W = (DECODERS > 1) ? $clog2(DECODERS) : 1;
   localparam BEATS = `KPD_NMAX / `KPD_LLRS_PER_BEAT;
   localparam BEAT_W = $clog2(BEATS);
@@ -54,50 +55,53 @@ module kpd_scl #(
   localparam BS_FULL = 2'd2;
   localparam BS_BUSY = 2'd3;
 
-  reg                           load_active_reg;
-  reg  [             BUF_W-1:0] load_buf_reg;
-  reg  [            BEAT_W-1:0] beat_reg;
-  reg  [    BUFFERS*NLOG_W-1:0] buf_nlog_reg;
-  reg  [       BUFFERS*K_W-1:0] buf_k_reg;
-  reg  [     BUFFERS*SEQ_W-1:0] buf_seq_reg;
-  reg  [         BUFFERS*2-1:0] buf_state_reg;
-  reg  [    DECODERS*BUF_W-1:0] dec_buf_reg;
+  reg                             load_active_reg;
+  reg  [               BUF_W-1:0] load_buf_reg;
+  reg  [              BEAT_W-1:0] beat_reg;
+  reg  [      BUFFERS*NLOG_W-1:0] buf_nlog_reg;
+  reg  [         BUFFERS*K_W-1:0] buf_k_reg;
+  reg  [       BUFFERS*SEQ_W-1:0] buf_seq_reg;
+  reg  [           BUFFERS*2-1:0] buf_state_reg;
+  reg  [      DECODERS*BUF_W-1:0] dec_buf_reg;
 
-  wire                          accept;
-  wire [           BUFFERS-1:0] buf_free;
-  reg  [             BUF_W-1:0] first_free;
-  wire [             BUF_W-1:0] load_target;
-  wire [            BEAT_W-1:0] load_beat;
-  wire [        BEAT_LLR_W-1:0] beat_llr;
+  wire                            accept;
+  wire [             BUFFERS-1:0] buf_free;
+  reg  [               BUF_W-1:0] first_free;
+  wire [               BUF_W-1:0] load_target;
+  wire [              BEAT_W-1:0] load_beat;
+  wire [          BEAT_LLR_W-1:0] beat_llr;
 
-  wire                          full_valid;
-  wire                          full_pop;
-  wire [             BUF_W-1:0] full_buf;
-  wire                          full_ready;
+  wire                            full_valid;
+  wire                            full_pop;
+  wire [               BUF_W-1:0] full_buf;
+  wire                            full_ready;
 
-  wire [          DECODERS-1:0] dec_idle;
-  reg  [             DEC_W-1:0] idle_pick;
-  wire                          dispatch;
-  wire                          order_ready;
-  wire                          order_valid;
-  wire [             DEC_W-1:0] order_head;
-  wire                          order_pop;
+  wire [            DECODERS-1:0] dec_idle;
+  reg  [               DEC_W-1:0] idle_pick;
+  wire                            dispatch;
+  wire                            order_ready;
+  wire                            order_valid;
+  wire [               DEC_W-1:0] order_head;
+  wire                            order_pop;
 
-  wire [          DECODERS-1:0] dec_release;
-  wire [BUFFERS*NMAX*LLR_W-1:0] all_llr;
-  wire [      BUFFERS*NMAX-1:0] all_frozen;
-  wire [   DECODERS*NLOG_W-1:0] dec_word_lo;
-  wire [   DECODERS*NLOG_W-1:0] dec_word_hi;
-  wire [   DECODERS*WORD_W-1:0] dec_chan_lo;
-  wire [   DECODERS*WORD_W-1:0] dec_chan_hi;
-  wire [     DECODERS*NMAX-1:0] dec_frozen;
-  wire [          DECODERS-1:0] dec_m_valid;
-  wire [          DECODERS-1:0] dec_m_ready;
-  wire [     DECODERS*KMAX-1:0] dec_m_bits;
-  wire [     DECODERS*PM_W-1:0] dec_m_pm;
-  wire [          DECODERS-1:0] dec_m_last;
-  wire [    DECODERS*SEQ_W-1:0] dec_m_seq;
-  wire [      DECODERS*K_W-1:0] dec_m_k;
+  wire [            DECODERS-1:0] dec_release;
+  wire [BUF_SLOTS*NMAX*LLR_W-1:0] all_llr;
+  wire [      BUF_SLOTS*NMAX-1:0] all_frozen;
+  wire [    BUF_SLOTS*NLOG_W-1:0] slot_nlog;
+  wire [       BUF_SLOTS*K_W-1:0] slot_k;
+  wire [     BUF_SLOTS*SEQ_W-1:0] slot_seq;
+  wire [     DECODERS*NLOG_W-1:0] dec_word_lo;
+  wire [     DECODERS*NLOG_W-1:0] dec_word_hi;
+  wire [     DECODERS*WORD_W-1:0] dec_chan_lo;
+  wire [     DECODERS*WORD_W-1:0] dec_chan_hi;
+  wire [       DECODERS*NMAX-1:0] dec_frozen;
+  wire [            DECODERS-1:0] dec_m_valid;
+  wire [            DECODERS-1:0] dec_m_ready;
+  wire [       DECODERS*KMAX-1:0] dec_m_bits;
+  wire [       DECODERS*PM_W-1:0] dec_m_pm;
+  wire [            DECODERS-1:0] dec_m_last;
+  wire [      DECODERS*SEQ_W-1:0] dec_m_seq;
+  wire [        DECODERS*K_W-1:0] dec_m_k;
 
   // buffer allocation
   genvar buffer;
@@ -187,6 +191,20 @@ module kpd_scl #(
     end
   endgenerate
 
+  // a buffer number past the last buffer reads zeros
+  assign slot_nlog[BUFFERS*NLOG_W-1:0] = buf_nlog_reg;
+  assign slot_k[BUFFERS*K_W-1:0] = buf_k_reg;
+  assign slot_seq[BUFFERS*SEQ_W-1:0] = buf_seq_reg;
+  generate
+    if (BUF_SLOTS > BUFFERS) begin : g_pad
+      assign all_llr[BUF_SLOTS*NMAX*LLR_W-1:BUFFERS*NMAX*LLR_W] = {((BUF_SLOTS - BUFFERS) * NMAX * LLR_W) {1'b0}};
+      assign all_frozen[BUF_SLOTS*NMAX-1:BUFFERS*NMAX] = {((BUF_SLOTS - BUFFERS) * NMAX) {1'b0}};
+      assign slot_nlog[BUF_SLOTS*NLOG_W-1:BUFFERS*NLOG_W] = {((BUF_SLOTS - BUFFERS) * NLOG_W) {1'b0}};
+      assign slot_k[BUF_SLOTS*K_W-1:BUFFERS*K_W] = {((BUF_SLOTS - BUFFERS) * K_W) {1'b0}};
+      assign slot_seq[BUF_SLOTS*SEQ_W-1:BUFFERS*SEQ_W] = {((BUF_SLOTS - BUFFERS) * SEQ_W) {1'b0}};
+    end
+  endgenerate
+
   // loaded buffers in arrival order
   kpd_fifo #(
       .WIDTH  (BUF_W),
@@ -264,9 +282,9 @@ module kpd_scl #(
           .rst_n       (rst_n),
           .start_valid (start),
           .start_ready (dec_idle[decoder]),
-          .start_nlog  (buf_nlog_reg[full_buf*NLOG_W+:NLOG_W]),
-          .start_k     (buf_k_reg[full_buf*K_W+:K_W]),
-          .start_seq   (buf_seq_reg[full_buf*SEQ_W+:SEQ_W]),
+          .start_nlog  (slot_nlog[full_buf*NLOG_W+:NLOG_W]),
+          .start_k     (slot_k[full_buf*K_W+:K_W]),
+          .start_seq   (slot_seq[full_buf*SEQ_W+:SEQ_W]),
           .chan_word_lo(dec_word_lo[decoder*NLOG_W+:NLOG_W]),
           .chan_word_hi(dec_word_hi[decoder*NLOG_W+:NLOG_W]),
           .chan_lo     (dec_chan_lo[decoder*WORD_W+:WORD_W]),

@@ -394,7 +394,9 @@ module kpd_top (
       .m_seq   (rr_seq)
   );
 
-  kpd_scl u_scl (
+  kpd_scl #(
+      .DECODERS(2)
+  ) u_scl (
       .clk     (clk),
       .rst_n   (dp_rst_n),
       .s_valid (rr_valid),

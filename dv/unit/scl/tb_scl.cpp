@@ -1,4 +1,4 @@
-// Testbench for kpd_scl against the reference model and py3gpp codewords
+// Testbench for kpd_scl against the Fast-SSCL model and py3gpp codewords
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -221,7 +221,7 @@ Job model_job(int n_len, int k, const std::vector<int>& llrs, const std::vector<
   job.seq = seq & 0xFF;
   job.llrs = llrs;
   job.frozen = frozen;
-  job.expect = kpd::scl_decode(n_len, llrs, frozen, k);
+  job.expect = kpd::fsscl_decode(n_len, llrs, frozen, k);
   return job;
 }
 
@@ -415,15 +415,65 @@ int main(int argc, char** argv) {
     report("reset_mid_decode", error);
   }
 
-  // latency at N = 512, K = 164, from the first beat taken to the last path out
+  // many equal magnitudes, so the reliability order and the sort meet ties
   {
-    Stats stats;
     std::vector<Job> jobs;
-    jobs.push_back(noisy_codeword_job(rng, 512, 164, 864, 20.0, seq++));
-    std::string error = run_jobs(bench, jobs, 1.0, 1.0, &stats);
-    report("model_latency_run", error);
-    std::printf("INFO decode latency N=512 K=164: %llu cycles (customer limit 640)\n",
-                static_cast<unsigned long long>(stats.last_latency));
+    const int magnitudes[] = {0, 1, 5, 20};
+    for (int trial = 0; trial < 24; ++trial) {
+      int n_len = 128 << (trial % 3);
+      int k = std::uniform_int_distribution<int>(36, std::min(164, n_len))(rng);
+      int e = std::uniform_int_distribution<int>(std::max(k + 1, n_len / 2), 2 * n_len)(rng);
+      int distinct = 1 + trial % 3;
+      std::vector<int> rate_matched(e);
+      for (int& v : rate_matched) {
+        int magnitude = magnitudes[1 + std::uniform_int_distribution<int>(0, distinct - 1)(rng)];
+        if (trial % 4 == 3 && (rng() & 7) == 0) magnitude = magnitudes[0];
+        v = (rng() & 1) ? -magnitude : magnitude;
+      }
+      kpd::Recovered recovered = kpd::rate_recover(k, rate_matched);
+      jobs.push_back(model_job(recovered.n, k, recovered.llrs, recovered.frozen, seq++));
+    }
+    report("model_forced_ties", run_jobs(bench, jobs, 1.0, 1.0));
+  }
+
+  // every rate-matching mode at every code length that occurs
+  {
+    std::vector<Job> jobs;
+    int modes[3] = {0, 0, 0};
+    for (int al_code = 0; al_code < 5; ++al_code) {
+      for (int k = 36; k <= 164; k += 8) {
+        int e = 108 << al_code;
+        int n_len = 1 << kpd::code_log_length(k, e);
+        int mode = e >= n_len ? 0 : (16 * k <= 7 * e ? 1 : 2);
+        if (modes[mode] >= 12 && (k % 32) != 4) continue;
+        ++modes[mode];
+        jobs.push_back(rate_recovered_job(rng, k, al_code, seq++));
+      }
+    }
+    std::string error = run_jobs(bench, jobs, 1.0, 1.0);
+    if (error.empty() && (!modes[0] || !modes[1] || !modes[2]))
+      error = "a rate-matching mode was not reached";
+    report("model_rate_modes", error);
+  }
+
+  // N = 512, K = 164 for each E that gives N = 512, alone on an idle dispatcher:
+  // cycles from the first channel beat taken to the eighth path out
+  {
+    constexpr uint64_t kLatencyLimit = 640;
+    std::string error;
+    for (int e : {432, 864, 1728}) {
+      Stats stats;
+      std::vector<Job> jobs;
+      jobs.push_back(noisy_codeword_job(rng, 512, 164, e, 20.0, seq++));
+      std::string run_error = run_jobs(bench, jobs, 1.0, 1.0, &stats);
+      std::printf("INFO decode latency N=512 K=164 E=%d: %llu cycles (limit %llu)\n", e,
+                  static_cast<unsigned long long>(stats.last_latency),
+                  static_cast<unsigned long long>(kLatencyLimit));
+      if (!run_error.empty() && error.empty()) error = run_error;
+      if (run_error.empty() && stats.last_latency > kLatencyLimit && error.empty())
+        error = "E=" + std::to_string(e) + " took " + std::to_string(stats.last_latency) + " cycles";
+    }
+    report("latency_n512_k164", error);
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);
