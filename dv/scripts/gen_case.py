@@ -19,7 +19,10 @@ ADDR_M_MAX = 0x0030
 ADDR_C_MAX = 0x0040
 ADDR_N_CAP = 0x0050
 ADDR_N_CELLS = 0x0060
+ADDR_IRQ_STATUS = 0x0080
 ADDR_IRQ_ENABLE = 0x0084
+ADDR_RESULT_LEVEL = 0x0088
+ADDR_ERR_COUNT = 0x00C0
 ADDR_SHADOW = 0x1000
 
 WORD_BWP = 0x00
@@ -36,6 +39,10 @@ BUNDLE_CODES = {2: 0, 3: 1, 6: 2}
 HASH_A = [39827, 39829, 39839]
 HASH_D = 65537
 RNTI_TYPES = {"c": 0, "mcs-c": 1, "cs": 2, "tc": 3, "si": 4, "p": 5, "ra": 6, "group": 7}
+CAUSES = ["TICK_OVERRUN", "OCCASION_OVERFLOW", "OCCASION_CROSSING", "CSS_OVER_LIMIT", "OVERBOOK_SCELL",
+          "SIZE_BUDGET", "K_GT_E", "CFG_GEOMETRY", "INPUT_SHORT", "INPUT_UNPLANNED", "INPUT_FRAMING",
+          "OVERBOOK_PCELL"]
+M_MAX_RESET = [44, 36, 22, 20]
 
 
 class ScenarioError(Exception):
@@ -447,6 +454,12 @@ def build_case(scenario, seed_override=None):
     for key in sorted(harness):
         lines.append(f"option {key} {harness[key]}")
     checks = []
+    shadow = dict(cells)
+    active = dict(cells)
+    pending = set(cells)
+    m_max = list(M_MAX_RESET)
+    for m, value in enumerate(scenario.get("registers", {}).get("m_max", [])):
+        m_max[m] = as_int(value)
 
     def configure():
         lines.append("apb r 0000 4b504443")
@@ -470,12 +483,50 @@ def build_case(scenario, seed_override=None):
             commit |= 1 << c
         lines.append(f"apb w {ADDR_COMMIT:04x} {commit:08x}")
         lines.append(f"apb w {ADDR_CTRL:04x} 00000001")
+        shadow.update(cells)
+        pending.update(cells)
+
+    def reconfigure(event):
+        """New cell specs to the shadow bank, written word by word where they differ."""
+        mask = 0
+        for spec in event["cells"]:
+            cell = Cell(spec)
+            old = shadow[cell.cell].words()
+            for w, value in enumerate(cell.words()):
+                if value != old[w]:
+                    lines.append(f"apb w {ADDR_SHADOW + 4 * (256 * cell.cell + w):04x} {value:08x}")
+            shadow[cell.cell] = cell
+            mask |= 1 << cell.cell
+        if event.get("commit", True):
+            lines.append(f"apb w {ADDR_COMMIT:04x} {mask:08x}")
+            pending.update(c for c in range(4) if (mask >> c) & 1)
+        return mask
 
     configure()
     expected_count = 0
+    repeated = [0]
+
+    def events(kind_list):
+        for event in kind_list:
+            if event["kind"] == "config":
+                reconfigure(event)
+            elif event["kind"] == "errors" and "INPUT_UNPLANNED" in event.get("expect", {}) \
+                    and event["expect"]["INPUT_UNPLANNED"] == "repeated":
+                # every beat of a repeated slot is dropped as unplanned
+                fixed = dict(event, expect=dict(event["expect"], INPUT_UNPLANNED=repeated[0]))
+                lines.append(event_line(fixed, configure, lines, beats_of))
+            else:
+                lines.append(event_line(event, configure, lines, beats_of))
+
+    def beats_of(event):
+        data = as_int(event.get("data", 0))
+        tuser = (as_int(event["cell"]) | (as_int(event["slot"]) << 2) | (as_int(event["symbol"]) << 9)
+                 | (as_int(event["prb"]) << 13) | (as_int(event.get("re", 0)) << 22)
+                 | (as_int(event.get("nre", 8)) << 26))
+        return f"beat {tuser:08x} {data:024x} {int(bool(event.get('last', False)))}"
+
     for slot_index, slot_spec in enumerate(scenario["slots"]):
-        for event in slot_spec.get("before", []):
-            lines.append(event_line(event, configure, lines))
+        events(slot_spec.get("before", []))
         ticks = slot_spec["ticks"]
         mask = 0
         fields = {}
@@ -484,42 +535,113 @@ def build_case(scenario, seed_override=None):
             mask |= 1 << c
             fields[c] = (as_int(tick.get("frame", 0)), as_int(tick["slot"]), as_int(tick.get("bwp", 0)))
         tick_fields = " ".join(f"{c} {f} {s} {b}" for c, (f, s, b) in sorted(fields.items()))
-        lines.append(f"tick {mask:x} {tick_fields}")
+        if "commit_delay" in slot_spec:
+            # The COMMIT write completes two cycles after it starts, and the tick comes
+            # delay + 1 cycles after, so a delay of 2 or more puts the write in this copy.
+            delay = as_int(slot_spec["commit_delay"])
+            commit = as_int(slot_spec.get("commit_cells", mask))
+            lines.append(f"tickd {delay} {mask:x} {tick_fields}")
+            lines.append(f"apb w {ADDR_COMMIT:04x} {commit:08x}")
+            late = {c for c in range(4) if (commit >> c) & 1}
+            if delay >= 2:
+                pending.update(late)
+                late = set()
+        else:
+            lines.append(f"tick {mask:x} {tick_fields}")
+            late = set()
+        for c in fields:
+            if c in pending and c not in late:
+                active[c] = shadow[c]
+            pending.discard(c)
+        pending.update(late)
         lines.append(f"gap {as_int(slot_spec.get('tick_gap', 200))}")
         beats_by_cell = {}
-        interrupted = any(e["kind"] in ("rst", "dp_reset") for e in slot_spec.get("after", []))
+        interrupted = slot_spec.get("interrupted", False) or \
+            any(e["kind"] in ("rst", "dp_reset") for e in slot_spec.get("after", []))
+        silent = set(as_int(c) for c in slot_spec.get("silent_cells", []))
         for c, (frame, slot, bwp) in sorted(fields.items()):
-            cell = cells[c]
-            grid, dcis = slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted)
+            cell = active[c]
+            grid, dcis = slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted, m_max)
+            if slot_spec.get("omit_beats", False) or c in silent:
+                continue
             beats_by_cell[c] = make_beats(c, slot, grid, slot_spec, rng)
             for dci in dcis:
                 lines.append(dci)
                 expected_count += 1
-        for beat in interleave(beats_by_cell, slot_spec.get("interleave_cells", False), rng):
-            lines.append(beat)
-        for event in slot_spec.get("after", []):
-            lines.append(event_line(event, configure, lines))
-        lines.append(f"drain {as_int(slot_spec.get('drain', 1))}")
+        beats = list(interleave(beats_by_cell, slot_spec.get("interleave_cells", False), rng))
+        if slot_spec.get("async_beats", False):
+            lines.append("async")
+        lines.extend(beats)
+        for _ in range(as_int(slot_spec.get("repeat_beats", 0))):
+            lines.append(f"gap {as_int(slot_spec.get('repeat_gap', 50))}")
+            lines.extend(b for b in beats if b.startswith("beat"))
+            repeated[0] += sum(1 for b in beats if b.startswith("beat"))
+        events(slot_spec.get("after", []))
+        if slot_spec.get("drain", 1) is not False:
+            lines.append(f"drain {as_int(slot_spec.get('drain', 1))}")
     lines.append("end")
     return [x for x in lines if x is not None], checks, expected_count
 
 
-def event_line(event, configure, lines):
+def apb_flags(event):
+    flags = ""
+    if "mask" in event:
+        flags += f" mask={as_int(event['mask']):08x}"
+    if "strb" in event:
+        flags += f" strb={as_int(event['strb']):x}"
+    if event.get("error", False):
+        flags += " err"
+    if event.get("check", False):
+        flags += " check"
+    return flags
+
+
+def event_line(event, configure, lines, beats_of):
     kind = event["kind"]
+    check = " check" if event.get("check", False) else ""
     if kind == "gap":
         return f"gap {as_int(event['cycles'])}"
     if kind == "rst":
-        lines.append(f"rst {as_int(event.get('cycles', 8))}")
+        lines.append(f"rst {as_int(event.get('cycles', 8))}{check}")
+        for access in event.get("first", []):
+            lines.append(event_line(access, configure, lines, beats_of))
         configure()
         return None
     if kind == "dp_reset":
-        return f"dp_reset {as_int(event.get('cycles', 8))}"
-    if kind == "apb":
-        return f"apb w {as_int(event['addr']):04x} {as_int(event['data']):08x}"
+        return f"dp_reset {as_int(event.get('cycles', 8))}{check}"
+    if kind in ("apb", "write"):
+        return f"apb w {as_int(event['addr']):04x} {as_int(event['data']):08x}{apb_flags(event)}"
+    if kind == "read":
+        return f"apb r {as_int(event['addr']):04x} {as_int(event.get('data', 0)):08x}{apb_flags(event)}"
+    if kind == "level":
+        return f"apb r {ADDR_RESULT_LEVEL:04x} {as_int(event['data']):08x} level"
+    if kind == "dci_hold":
+        return f"dci_hold {as_int(event.get('beats', 0))}"
+    if kind == "dci_release":
+        return "dci_release"
+    if kind == "beats":
+        # stray beats that the next events do not wait for
+        lines.append("async")
+        for beat in event["beats"]:
+            lines.append(beats_of(beat))
+        return None
+    if kind == "errors":
+        # ERR_COUNT and IRQ_STATUS: the model adds the plan causes and INPUT_SHORT,
+        # the scenario gives the others as the specification derives them
+        expect = {CAUSES.index(name): as_int(count) for name, count in event.get("expect", {}).items()}
+        bits = sum(1 << i for i, count in expect.items() if count)
+        for i in range(len(CAUSES)):
+            lines.append(f"apb r {ADDR_ERR_COUNT + 4 * i:04x} {expect.get(i, 0):08x} cause={i}")
+        lines.append(f"apb r {ADDR_IRQ_STATUS:04x} {bits:08x} mask=00000fff causes")
+        if event.get("clear", True):
+            lines.append(f"apb w {ADDR_IRQ_STATUS:04x} 00010fff")
+            for i in range(len(CAUSES)):
+                lines.append(f"apb w {ADDR_ERR_COUNT + 4 * i:04x} 00000000")
+        return None
     raise ScenarioError(f"unknown event {kind}")
 
 
-def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False):
+def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False, m_limits=None):
     """LLRs of every REG to send, keyed by (symbol, PRB), and the expected DCI lines."""
     monitored = cell.monitored(bwp, frame, slot)
     grid = {}
@@ -530,8 +652,8 @@ def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False)
         sizes = sum(1 for s in range(len(cell.sizes)) if (search_set.size_mask >> s) & 1)
         counts = sum(m for i, m in enumerate(search_set.candidates) if AL_LIST[i] <= coreset.n_cce)
         decodes += len(search_set.symbols) * counts * sizes
-    m_max = [44, 36, 22, 20][min(cell.bwps[bwp], 3)]
-    if decodes > m_max:
+    m_max = (m_limits or M_MAX_RESET)[min(cell.bwps[bwp], 3)]
+    if decodes > m_max and not slot_spec.get("allow_drops", False):
         raise ScenarioError(f"cell {cell.cell} slot {slot} plans up to {decodes} decodes, above M_MAX {m_max}")
     noise_amplitude = as_int(slot_spec.get("noise_llr", 31))
 
@@ -633,16 +755,27 @@ def make_beats(cell, slot, grid, slot_spec, rng):
     max_res = as_int(slot_spec.get("beat_res", 8))
     random_split = bool(slot_spec.get("random_split", False))
     shuffle = bool(slot_spec.get("shuffle_regs", False))
+    # REGs lost on the way: "omit" sends nothing, "framing" leaves out RE 0
+    lost = {(as_int(x["symbol"]), as_int(x["prb"])): x.get("how", "omit")
+            for x in slot_spec.get("lost_regs", []) if as_int(x.get("cell", 0)) == cell}
+    gaps = {as_int(k): as_int(v) for k, v in slot_spec.get("symbol_gaps", {}).items()}
+    open_symbols = set(as_int(x) for x in slot_spec.get("no_tlast", []))
+    skipped = set(as_int(x["symbol"]) for x in slot_spec.get("skip_symbols", []) if as_int(x["cell"]) == cell)
     beats = []
-    for symbol in sorted({s for s, _ in grid}):
+    for symbol in sorted({s for s, _ in grid} - skipped):
         prbs = sorted(p for s, p in grid if s == symbol)
         if shuffle:
             prbs = [prbs[i] for i in rng.permutation(len(prbs))]
         stream = []
         for prb in prbs:
             llrs = grid[(symbol, prb)]
-            for re in range(REG_RES):
+            how = lost.get((symbol, prb))
+            if how == "omit":
+                continue
+            for re in range(1 if how == "framing" else 0, REG_RES):
                 stream.append((prb, re, int(llrs[2 * re]), int(llrs[2 * re + 1])))
+        if symbol in gaps:
+            beats.append(["gap", gaps[symbol], 0])
         position = 0
         symbol_beats = []
         while position < len(stream):
@@ -650,7 +783,13 @@ def make_beats(cell, slot, grid, slot_spec, rng):
             first_prb, first_re = stream[position][0], stream[position][1]
             count = 0
             while count < limit and position + count < len(stream):
-                prb = stream[position + count][0]
+                prb, re = stream[position + count][0], stream[position + count][1]
+                if count > 0:
+                    previous_prb, previous_re = stream[position + count - 1][0], stream[position + count - 1][1]
+                    follows = (prb, re) == (previous_prb, previous_re + 1) or \
+                        (previous_re == REG_RES - 1 and (prb, re) == (previous_prb + 1, 0))
+                    if not follows:
+                        break
                 if prb != first_prb and prb != first_prb + 1:
                     break
                 count += 1
@@ -662,9 +801,10 @@ def make_beats(cell, slot, grid, slot_spec, rng):
             tuser = cell | (slot << 2) | (symbol << 9) | (first_prb << 13) | (first_re << 22) | (count << 26)
             symbol_beats.append([tuser, data, 0])
             position += count
-        symbol_beats[-1][2] = 1
+        if symbol_beats and symbol not in open_symbols:
+            symbol_beats[-1][2] = 1
         beats.extend(symbol_beats)
-    return [f"beat {t:08x} {d:024x} {last}" for t, d, last in beats]
+    return [f"gap {d}" if t == "gap" else f"beat {t:08x} {d:024x} {last}" for t, d, last in beats]
 
 
 def interleave(beats_by_cell, mixed, rng):

@@ -49,6 +49,7 @@ bool read_case(const std::string& path, Case& result, std::string& error) {
   std::string line;
   int number = 0;
   bool ended = false;
+  bool next_async = false;
   while (std::getline(in, line)) {
     ++number;
     if (line.empty() || line[0] == '#') continue;
@@ -74,8 +75,35 @@ bool read_case(const std::string& path, Case& result, std::string& error) {
         event.kind = direction == "w" ? EventKind::kApbWrite : EventKind::kApbRead;
         event.address = std::stoul(address, nullptr, 16);
         event.data = std::stoul(data, nullptr, 16);
-      } else if (word == "tick") {
+        if (fields.fail()) throw std::invalid_argument("short line");
+        std::string flag;
+        while (fields >> flag) {
+          if (flag.rfind("mask=", 0) == 0) {
+            event.mask = std::stoul(flag.substr(5), nullptr, 16);
+          } else if (flag.rfind("strb=", 0) == 0) {
+            event.strobe = std::stoi(flag.substr(5), nullptr, 16);
+          } else if (flag.rfind("cause=", 0) == 0) {
+            event.model = ModelRead::kCause;
+            event.cause = std::stoi(flag.substr(6));
+          } else if (flag == "causes") {
+            event.model = ModelRead::kCauseBits;
+          } else if (flag == "level") {
+            event.model = ModelRead::kResultLevel;
+          } else if (flag == "err") {
+            event.expect_error = true;
+          } else if (flag == "check") {
+            event.check_first_cycle = true;
+          } else {
+            throw std::invalid_argument(flag);
+          }
+        }
+        fields.clear();
+      } else if (word == "tick" || word == "tickd") {
         std::string mask;
+        if (word == "tickd") {
+          fields >> event.delay;
+          event.async = true;
+        }
         fields >> mask;
         event.kind = EventKind::kTick;
         event.tick_mask = std::stoi(mask, nullptr, 16);
@@ -85,12 +113,27 @@ bool read_case(const std::string& path, Case& result, std::string& error) {
           fields >> cell;
           fields >> event.frame[cell] >> event.slot[cell] >> event.bwp[cell];
         }
+      } else if (word == "async") {
+        next_async = true;
+        continue;
+      } else if (word == "dci_hold") {
+        fields >> event.cycles;
+        event.kind = EventKind::kDciHold;
+      } else if (word == "dci_release") {
+        event.kind = EventKind::kDciRelease;
       } else if (word == "gap" || word == "drain" || word == "rst" || word == "dp_reset") {
         fields >> event.cycles;
         event.kind = word == "gap" ? EventKind::kGap
                      : word == "drain" ? EventKind::kDrain
                      : word == "rst"   ? EventKind::kReset
                                        : EventKind::kDpReset;
+        if (fields.fail()) throw std::invalid_argument("short line");
+        std::string flag;
+        if (fields >> flag) {
+          if (flag != "check") throw std::invalid_argument(flag);
+          event.check_first_cycle = true;
+        }
+        fields.clear();
       } else if (word == "beat") {
         std::string tuser, tdata;
         int last;
@@ -99,11 +142,13 @@ bool read_case(const std::string& path, Case& result, std::string& error) {
         beat.tuser = std::stoul(tuser, nullptr, 16);
         beat.last = last != 0;
         if (!parse_hex96(tdata, beat.tdata)) throw std::invalid_argument("tdata");
-        if (!result.events.empty() && result.events.back().kind == EventKind::kBeats) {
+        if (!next_async && !result.events.empty() && result.events.back().kind == EventKind::kBeats) {
           result.events.back().beats.push_back(beat);
           continue;
         }
         event.kind = EventKind::kBeats;
+        event.async = next_async;
+        next_async = false;
         event.beats.push_back(beat);
       } else if (word == "dci") {
         ExpectedDci& d = event.dci;

@@ -39,7 +39,12 @@ struct ExpectedDci {
   std::vector<uint8_t> payload;
 };
 
-enum class EventKind { kApbWrite, kApbRead, kTick, kGap, kBeats, kDci, kDrain, kReset, kDpReset };
+enum class EventKind {
+  kApbWrite, kApbRead, kTick, kGap, kBeats, kDci, kDrain, kReset, kDpReset, kDciHold, kDciRelease
+};
+
+// expected read data taken from the model instead of the case file
+enum class ModelRead { kNone, kCause, kCauseBits, kResultLevel };
 
 struct Event {
   EventKind kind = EventKind::kGap;
@@ -52,6 +57,17 @@ struct Event {
   std::array<int, 4> bwp{};
   std::vector<LlrBeat> beats;
   ExpectedDci dci;
+
+  // APB options
+  uint32_t mask = 0xFFFFFFFF;
+  int strobe = 0xF;
+  bool expect_error = false;
+  ModelRead model = ModelRead::kNone;
+  int cause = 0;
+
+  bool async = false;  // beats or tick start and the next event follows at once
+  int delay = 0;       // cycles before an async tick
+  bool check_first_cycle = false;  // after a reset: APB and LLR taken in its first cycle
 };
 
 struct Case {

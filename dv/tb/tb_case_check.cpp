@@ -1,5 +1,6 @@
 // Runs the reference model alone over case files and checks it against the transmitted DCIs
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 #include <vector>
 
@@ -14,12 +15,34 @@ bool check_case(const std::string& path, std::string& why) {
   tb::Reference reference;
   std::vector<kpd::Result> hits;
   std::vector<tb::ExpectedDci> truth;
-  for (const tb::Event& event : test.events) {
+  // A tick started with a delay of two or more cycles comes after the next APB write completes.
+  std::vector<const tb::Event*> order;
+  for (size_t i = 0; i < test.events.size(); ++i) {
+    const tb::Event& event = test.events[i];
+    if (event.kind == tb::EventKind::kTick && event.async && event.delay >= 2 && i + 1 < test.events.size()) {
+      order.push_back(&test.events[++i]);
+      order.push_back(&event);
+    } else {
+      order.push_back(&event);
+    }
+  }
+  for (const tb::Event* next : order) {
+    const tb::Event& event = *next;
     switch (event.kind) {
       case tb::EventKind::kApbWrite:
         reference.apb_write(event.address, event.data);
         break;
       case tb::EventKind::kTick:
+        // Windows closed by now are decoded and freed before the next plan, as the design
+        // would have done unless its decoders lag behind.
+        for (tb::RefContext* context : reference.live_contexts()) {
+          if (!context->closed && !context->decodes.empty()) continue;
+          for (const kpd::Descriptor& descriptor : context->decodes) {
+            tb::ModelDecode decode = reference.run(*context, descriptor);
+            if (decode.result.hit) hits.push_back(decode.result);
+          }
+          reference.release(context->cell, context->context);
+        }
         reference.tick(event.tick_mask, event.frame, event.slot, event.bwp);
         reference.plan(reference.pending().cells);
         break;
@@ -48,6 +71,8 @@ bool check_case(const std::string& path, std::string& why) {
         break;
     }
   }
+  if (std::getenv("TB_CASE_VERBOSE"))
+    for (const kpd::Result& hit : hits) std::printf("  hit %s\n", tb::describe(hit).c_str());
   tb::GroundTruthReport report = tb::compare_with_truth(hits, truth);
   if (!report.errors.empty()) {
     why = report.errors.front();

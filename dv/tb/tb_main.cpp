@@ -22,7 +22,7 @@
 namespace {
 
 constexpr uint64_t kWatchdogCycles = 200000;
-constexpr uint64_t kReadyLowLimit = 100000;
+constexpr double kReadyLowLimit = 100000;
 constexpr uint64_t kMaxErrors = 8;
 constexpr uint64_t kDecoderLimit = 640;  // customer's limit at N = 512, K = 164
 
@@ -82,6 +82,8 @@ class Bench {
   void on_result_beat();
   void check_drain();
   void clear_in_flight();
+  void check_apb_read(const tb::Event& event, uint32_t data);
+  void check_first_cycle();
 
   const tb::Case& test_;
   Options options_;
@@ -100,8 +102,11 @@ class Bench {
   bool apb_done_ = false;
   std::deque<tb::LlrBeat> llr_queue_;
   bool llr_valid_ = false;
-  int tick_pulse_ = 0;
+  const tb::Event* tick_event_ = nullptr;
+  int tick_delay_ = 0;
   int reset_cycles_ = 0;
+  bool dci_hold_ = false;
+  int dci_hold_beats_ = 0;
   int dp_reset_step_ = 0;
   double llr_gap_ = 0.0;
   double dci_stall_ = 0.0;
@@ -110,6 +115,19 @@ class Bench {
   bool progress_ = false;
   uint64_t last_progress_ = 0;
   uint64_t ready_low_ = 0;
+  uint64_t ready_low_max_ = 0;
+  uint64_t ready_low_limit_ = 0;
+  std::array<uint64_t, 4> tick_cycle_{};
+  uint64_t plan_latency_max_ = 0;
+  int early_eligible_ = 0;
+  std::array<int, 3> cancel_categories_{};  // cancelled before, during and after the window's input
+
+  // first cycle after a reset
+  bool first_check_ = false;
+  bool first_check_dp_ = false;
+  uint64_t first_apb_cycle_ = 0;
+  bool first_apb_pending_ = false;
+  bool first_llr_pending_ = false;
   std::array<std::deque<tb::RefContext*>, 4> expected_windows_;
   std::map<int, tb::RefContext*> committed_;
   std::map<int, InFlight> in_flight_;
@@ -136,6 +154,7 @@ Bench::Bench(const tb::Case& test, const Options& options)
   top_.reset(new Vtb_top(context_.get()));
   llr_gap_ = test.option("llr_gap", 0.0);
   dci_stall_ = test.option("dci_stall", 0.0);
+  ready_low_limit_ = static_cast<uint64_t>(test.option("ready_low_limit", kReadyLowLimit));
 }
 
 Bench::~Bench() {
@@ -171,14 +190,16 @@ bool Bench::start_event(const tb::Event& event) {
       apb_done_ = false;
       return false;
     case tb::EventKind::kTick:
-      tick_pulse_ = 1;
-      return false;
+      if (tick_event_ != nullptr) error("case file: a tick starts while an earlier one waits");
+      tick_event_ = &event;
+      tick_delay_ = event.delay;
+      return event.async;
     case tb::EventKind::kGap:
       wait_cycles_ = event.cycles;
       return false;
     case tb::EventKind::kBeats:
-      llr_queue_.assign(event.beats.begin(), event.beats.end());
-      return false;
+      llr_queue_.insert(llr_queue_.end(), event.beats.begin(), event.beats.end());
+      return event.async;
     case tb::EventKind::kDci:
       truth_.push_back(event.dci);
       return true;
@@ -187,11 +208,20 @@ bool Bench::start_event(const tb::Event& event) {
       return false;
     case tb::EventKind::kReset:
       reset_cycles_ = event.cycles;
+      first_check_ = event.check_first_cycle;
       return false;
     case tb::EventKind::kDpReset:
       dp_reset_step_ = 1;
       wait_cycles_ = event.cycles;
+      first_check_dp_ = event.check_first_cycle;
       return false;
+    case tb::EventKind::kDciHold:
+      dci_hold_ = true;
+      dci_hold_beats_ = event.cycles;
+      return true;
+    case tb::EventKind::kDciRelease:
+      dci_hold_ = false;
+      return true;
   }
   return true;
 }
@@ -203,7 +233,7 @@ bool Bench::event_done() {
     case tb::EventKind::kApbRead:
       return apb_done_;
     case tb::EventKind::kTick:
-      return tick_pulse_ == 0;
+      return tick_event_ == nullptr;
     case tb::EventKind::kGap:
       return wait_cycles_ == 0;
     case tb::EventKind::kBeats:
@@ -213,7 +243,7 @@ bool Bench::event_done() {
       check_drain();
       return true;
     case tb::EventKind::kReset:
-      return reset_cycles_ == 0 && top_->rst_n;
+      return reset_cycles_ == 0;
     case tb::EventKind::kDpReset:
       return dp_reset_step_ == 0;
     default:
@@ -226,33 +256,37 @@ void Bench::drive() {
   std::uniform_real_distribution<double> chance(0.0, 1.0);
 
   // APB, with the data of a DP_RESET sequence when one runs
-  uint32_t address = current_ ? current_->address : 0;
-  uint32_t data = current_ ? current_->data : 0;
-  bool write = current_ && current_->kind != tb::EventKind::kApbRead;
+  bool apb_event = current_ && (current_->kind == tb::EventKind::kApbRead || current_->kind == tb::EventKind::kApbWrite);
+  uint32_t address = apb_event ? current_->address : 0;
+  uint32_t data = apb_event ? current_->data : 0;
+  int strobe = apb_event ? current_->strobe : 0xF;
+  bool write = apb_event && current_->kind == tb::EventKind::kApbWrite;
   if (dp_reset_step_ == 1 || dp_reset_step_ == 3) {
     address = tb::kCtrl;
     data = dp_reset_step_ == 1 ? (tb::kCtrlEnable | tb::kCtrlDpReset) : tb::kCtrlEnable;
     write = true;
+    strobe = 0xF;
   }
   t.s_apb_psel = apb_phase_ != 0;
   t.s_apb_penable = apb_phase_ == 2;
   t.s_apb_pwrite = write;
   t.s_apb_paddr = address & 0xFFFF;
   t.s_apb_pwdata = data;
-  t.s_apb_pstrb = 0xF;
+  t.s_apb_pstrb = strobe;
   t.s_apb_pprot = 0;
 
   // slot tick
   t.slot_tick = 0;
-  if (tick_pulse_ && current_ && current_->kind == tb::EventKind::kTick) {
-    t.slot_tick = current_->tick_mask;
+  if (tick_event_ != nullptr && tick_delay_ == 0) {
+    const tb::Event* tick = tick_event_;
+    t.slot_tick = tick->tick_mask;
     uint64_t frames = 0;
     uint32_t slots = 0;
     uint32_t bwps = 0;
     for (int c = 0; c < 4; ++c) {
-      frames |= static_cast<uint64_t>(current_->frame[c] & 0x3FF) << (10 * c);
-      slots |= static_cast<uint32_t>(current_->slot[c] & 0x7F) << (7 * c);
-      bwps |= static_cast<uint32_t>(current_->bwp[c] & 0x3) << (2 * c);
+      frames |= static_cast<uint64_t>(tick->frame[c] & 0x3FF) << (10 * c);
+      slots |= static_cast<uint32_t>(tick->slot[c] & 0x7F) << (7 * c);
+      bwps |= static_cast<uint32_t>(tick->bwp[c] & 0x3) << (2 * c);
     }
     t.slot_frame = frames;
     t.slot_num = slots;
@@ -274,6 +308,7 @@ void Bench::drive() {
   }
 
   t.m_axis_dci_tready = chance(rng_) >= dci_stall_;
+  if (dci_hold_) t.m_axis_dci_tready = dci_hold_beats_ > 0;
   t.rst_n = reset_cycles_ == 0;
 }
 
@@ -284,6 +319,7 @@ void Bench::step() {
   t.eval();
   context_->timeInc(1);
   progress_ = false;
+  reference_.set_cycle(cycle_);
   sample();
   t.clk = 1;
   t.eval();
@@ -308,22 +344,37 @@ void Bench::sample() {
   // tick
   if (t.slot_tick) {
     trace("tick " + std::to_string(t.slot_tick));
-    reference_.tick(t.slot_tick, current_->frame, current_->slot, current_->bwp);
-    tick_pulse_ = 0;
+    reference_.tick(t.slot_tick, tick_event_->frame, tick_event_->slot, tick_event_->bwp);
+    for (int c = 0; c < 4; ++c)
+      if ((t.slot_tick >> c) & 1) tick_cycle_[c] = cycle_;
+    tick_event_ = nullptr;
+  } else if (tick_event_ != nullptr && tick_delay_ > 0) {
+    --tick_delay_;
   }
 
   // LLR stream
   if (t.s_axis_llr_tvalid && t.s_axis_llr_tready) {
     progress_ = true;
-    if (llr_queue_.size() == current_->beats.size()) trace("first beat of a burst taken");
+    if (current_ && current_->kind == tb::EventKind::kBeats && llr_queue_.size() == current_->beats.size())
+      trace("first beat of a burst taken");
     reference_.beat(llr_queue_.front());
     llr_queue_.pop_front();
     llr_valid_ = false;
     ready_low_ = 0;
-  } else if (t.s_axis_llr_tvalid && t.rst_n) {
-    if (++ready_low_ > kReadyLowLimit)
-      error("s_axis_llr_tready low for more than " + std::to_string(kReadyLowLimit) + " cycles");
+  } else if (t.s_axis_llr_tvalid && t.rst_n && t.probe_dp_rst_n) {
+    ready_low_max_ = std::max(ready_low_max_, ++ready_low_);
+    if (ready_low_ == ready_low_limit_ + 1)
+      error("s_axis_llr_tready low for more than " + std::to_string(ready_low_limit_) + " cycles");
   }
+
+  // first cycle after a reset, seen at the LLR port when dp_rst_n rises
+  if (t.rst_n && !dp_active_ && t.probe_dp_rst_n && first_llr_pending_) {
+    first_llr_pending_ = false;
+    if (!(t.s_axis_llr_tvalid && t.s_axis_llr_tready))
+      error(std::string(t.s_axis_llr_tvalid ? "waiting LLR beat not taken" : "no LLR beat offered") +
+            " in the first cycle after the reset (suspect llrbuf or top)");
+  }
+  check_first_cycle();
 
   // The data path drops its work on the cycle DP_RESET takes effect.
   if (t.rst_n && dp_active_ && !t.probe_dp_rst_n) clear_in_flight();
@@ -355,15 +406,18 @@ void Bench::sample() {
     progress_ = true;
     bool write = t.s_apb_pwrite;
     uint32_t address = t.s_apb_paddr;
-    if (t.s_apb_pslverr)
-      error("PSLVERR on " + std::string(write ? "write" : "read") + " of 0x" + std::to_string(address));
-    if (write && !t.s_apb_pslverr) reference_.apb_write(address, t.s_apb_pwdata);
-    if (!write && current_ && current_->kind == tb::EventKind::kApbRead && t.s_apb_prdata != current_->data) {
+    bool own = dp_reset_step_ == 0 && current_ &&
+               (current_->kind == tb::EventKind::kApbRead || current_->kind == tb::EventKind::kApbWrite);
+    bool expect_error = own && current_->expect_error;
+    if (t.s_apb_pslverr != expect_error) {
       std::ostringstream text;
-      text << std::hex << "read of 0x" << address << " gave 0x" << t.s_apb_prdata << ", expected 0x"
-           << current_->data;
+      text << std::hex << (t.s_apb_pslverr ? "PSLVERR" : "no PSLVERR") << " on " << (write ? "write" : "read")
+           << " of 0x" << address << " (suspect cfg)";
       error(text.str());
     }
+    if (write && !t.s_apb_pslverr) reference_.apb_write(address, t.s_apb_pwdata);
+    if (!write && own) check_apb_read(*current_, t.s_apb_prdata);
+    if (own && write && current_->check_first_cycle) first_check_dp_ = true;
     apb_phase_ = 0;
     if (dp_reset_step_ == 1) {
       dp_reset_step_ = 2;
@@ -383,8 +437,22 @@ void Bench::sample() {
 
   // stimulus sequencing
   if (reset_cycles_ > 0) {
-    if (--reset_cycles_ == 0) clear_in_flight();
+    if (--reset_cycles_ == 0) {
+      clear_in_flight();
+      if (first_check_) {
+        first_check_ = false;
+        first_apb_pending_ = true;
+        first_apb_cycle_ = cycle_ + 1;
+        first_llr_pending_ = !llr_queue_.empty();
+      }
+    }
     reference_.reset();
+  }
+  if (dp_reset_step_ == 0 && first_check_dp_) {
+    first_check_dp_ = false;
+    first_apb_pending_ = true;
+    first_apb_cycle_ = cycle_ + 1;
+    first_llr_pending_ = !llr_queue_.empty();
   }
   if (wait_cycles_ > 0) --wait_cycles_;
   if (reset_cycles_ > 0) return;
@@ -442,6 +510,7 @@ void Bench::on_plan_request() {
     trace("  model window cell " + std::to_string(context->cell) + " ctx " + std::to_string(context->context) +
           " symbols " + std::to_string(context->first_symbol) + "-" + std::to_string(context->last_symbol) + ", " +
           std::to_string(context->c_count) + "+" + std::to_string(context->s_count) + " decodes");
+    context->tick_cycle = tick_cycle_[context->cell];
     expected_windows_[context->cell].push_back(context);
   }
 }
@@ -458,6 +527,7 @@ void Bench::on_window() {
   trace("window cell " + std::to_string(cell) + " ctx " + std::to_string(t.probe_win_ctx));
   tb::RefContext* expected = expected_windows_[cell].front();
   expected_windows_[cell].pop_front();
+  plan_latency_max_ = std::max(plan_latency_max_, cycle_ - expected->tick_cycle);
   if (t.probe_win_ctx != expected->context || t.probe_win_slot != expected->slot ||
       t.probe_win_first_sym != expected->first_symbol || t.probe_win_last_sym != expected->last_symbol) {
     std::ostringstream text;
@@ -509,6 +579,10 @@ void Bench::on_commit() {
   trace("commit cell " + std::to_string(cell) + " ctx " + std::to_string(ctx) + " " +
         std::to_string(t.probe_commit_c_count) + "+" + std::to_string(t.probe_commit_s_count));
   committed_[cell * 8 + ctx] = context;
+  if (context->decodes.empty()) {
+    int category = context->closed ? 2 : context->rows > 0 ? 1 : 0;
+    ++cancel_categories_[category];
+  }
   // a cancelled context is released at once and needs no verdict
 }
 
@@ -546,8 +620,14 @@ void Bench::on_job() {
   bool last = context->issued == total - 1;
   if (t.probe_job_last != last) error("job_last " + std::to_string(t.probe_job_last) + " on job " +
                                       std::to_string(context->issued) + " of " + std::to_string(total));
-  if (context->symbols_done < expected.last_symbol)
+  if (context->symbols_done < expected.last_symbol && !context->closed_early)
     error("job issued before the tlast of symbol " + std::to_string(expected.last_symbol) + " (suspect sched)");
+  if (test_.option("early_issue", 0) != 0 && expected.last_symbol < context->last_symbol) {
+    ++early_eligible_;
+    if (context->symbols_done >= context->last_symbol || context->closed)
+      error("decode of an occasion ending at symbol " + std::to_string(expected.last_symbol) +
+            " issued after the tlast of window symbol " + std::to_string(context->last_symbol) + " (suspect sched)");
+  }
   ++context->issued;
 
   InFlight entry;
@@ -744,6 +824,7 @@ void Bench::on_result_beat() {
   progress_ = true;
   result_beats_.push_back(t.m_axis_dci_tdata);
   result_started_ = true;
+  if (dci_hold_ && dci_hold_beats_ > 0) --dci_hold_beats_;
   bool last = result_beats_.size() == 4;
   if (t.m_axis_dci_tlast != last) error("m_axis_dci_tlast on beat " + std::to_string(result_beats_.size() - 1));
   if (!last && !t.m_axis_dci_tlast) return;
@@ -771,6 +852,49 @@ void Bench::on_result_beat() {
   }
 }
 
+void Bench::check_apb_read(const tb::Event& event, uint32_t data) {
+  Vtb_top& t = *top_;
+  uint32_t expected = event.data;
+  switch (event.model) {
+    case tb::ModelRead::kCause:
+      expected = std::min<uint32_t>(event.data + reference_.cause_count(event.cause), KPD_ERR_COUNT_MASK);
+      break;
+    case tb::ModelRead::kCauseBits:
+      expected = event.data | static_cast<uint32_t>(reference_.cause_bits());
+      break;
+    case tb::ModelRead::kResultLevel: {
+      bool staged = (t.m_axis_dci_tvalid || result_started_) && !result_orphan_;
+      expected = static_cast<uint32_t>(expected_results_.size()) - (staged ? 1 : 0);
+      if (expected != event.data)
+        error("the case meant RESULT_LEVEL " + std::to_string(event.data) + " here, but the model has " +
+              std::to_string(expected) + " results waiting (stimulus)");
+      break;
+    }
+    case tb::ModelRead::kNone:
+      break;
+  }
+  if ((data & event.mask) != (expected & event.mask)) {
+    std::ostringstream text;
+    text << std::hex << "read of 0x" << event.address << " gave 0x" << data << ", expected 0x" << expected;
+    if (event.mask != 0xFFFFFFFF) text << " under mask 0x" << event.mask;
+    text << std::dec;
+    if (event.model == tb::ModelRead::kCause) text << " (ERR_COUNT[" << event.cause << "])";
+    text << " (suspect cfg or the unit raising the cause)";
+    error(text.str());
+  }
+}
+
+void Bench::check_first_cycle() {
+  if (!first_apb_pending_) return;
+  if (cycle_ == first_apb_cycle_ && apb_phase_ != 1) {
+    error("no APB setup phase in the first cycle after the reset (case file)");
+    first_apb_pending_ = false;
+  } else if (cycle_ == first_apb_cycle_ + 1) {
+    if (!(apb_phase_ == 2 && top_->s_apb_pready)) error("APB access in the first cycle after the reset waited");
+    first_apb_pending_ = false;
+  }
+}
+
 void Bench::check_drain() {
   tb::GroundTruthReport report = tb::compare_with_truth(model_hits_, truth_);
   for (const std::string& text : report.errors) error(text);
@@ -795,6 +919,29 @@ bool Bench::run(std::string& why) {
   }
   if (errors_.empty() && (current_ != nullptr || event_index_ < test_.events.size()))
     error("cycle limit reached at event " + std::to_string(event_index_));
+  if (first_apb_pending_ || first_llr_pending_) error("first-cycle check after a reset did not run");
+  if (test_.options.count("ready_low_limit"))
+    std::printf("  %s: longest tready-low stretch %llu cycles, bound %llu\n", test_.name.c_str(),
+                static_cast<unsigned long long>(ready_low_max_), static_cast<unsigned long long>(ready_low_limit_));
+  if (test_.options.count("plan_limit")) {
+    uint64_t limit = static_cast<uint64_t>(test_.option("plan_limit", 0));
+    std::printf("  %s: %llu cycles from tick to last window publish, target %llu\n", test_.name.c_str(),
+                static_cast<unsigned long long>(plan_latency_max_), static_cast<unsigned long long>(limit));
+    if (plan_latency_max_ > limit)
+      error("windows published " + std::to_string(plan_latency_max_) + " cycles after the tick, target " +
+            std::to_string(limit) + " (suspect plan)");
+  }
+  if (test_.option("cancel_mix", 0) != 0) {
+    std::printf("  %s: windows cancelled before/during/after their input: %d/%d/%d\n", test_.name.c_str(),
+                cancel_categories_[0], cancel_categories_[1], cancel_categories_[2]);
+    if (cancel_categories_[0] == 0 || cancel_categories_[1] == 0 || cancel_categories_[2] == 0)
+      error("the stimulus did not cancel a window before, during and after its input");
+  }
+  if (test_.option("early_issue", 0) != 0) {
+    std::printf("  %s: %d decodes of occasions ending before their window's last symbol\n", test_.name.c_str(),
+                early_eligible_);
+    if (early_eligible_ == 0) error("no decode ended before its window's last symbol, so the early-issue check did not run");
+  }
   std::printf("  %s: %llu cycles, %d decodes, %d verdicts, %d results\n", test_.name.c_str(),
               static_cast<unsigned long long>(cycle_), decodes_, verdicts_, results_);
   if (errors_.empty()) return true;

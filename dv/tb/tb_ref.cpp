@@ -19,6 +19,8 @@ void Reference::reset() {
   commit_ = 0;
   pending_ = kpd::PlanRequest();
   causes_.fill(0);
+  cause_counts_.fill(0);
+  cause_bits_ = 0;
   contexts_.clear();
   for (auto& assembly : assembly_) assembly = Assembly();
   for (auto& log : log_) log.clear();
@@ -55,6 +57,10 @@ void Reference::apb_write(uint32_t address, uint32_t data) {
     registers_.n_cap = data & KPD_N_CAP_MASK;
   } else if (address >= kNCells0 && address < kNCells0 + 16) {
     registers_.n_cells[(address - kNCells0) / 4] = data & KPD_N_CELLS_MASK;
+  } else if (address >= kErrCount0 && address < kErrCount0 + 4 * kpd::kCauses) {
+    cause_counts_[(address - kErrCount0) / 4] = 0;
+  } else if (address == kIrqStatus) {
+    cause_bits_ &= ~static_cast<int>(data & KPD_IRQ_CAUSE_MASK);
   }
 }
 
@@ -88,6 +94,7 @@ std::vector<RefContext*> Reference::plan(int cells) {
   for (int cell = 0; cell < kpd::kCells; ++cell) {
     if (!((request.cells >> cell) & 1)) continue;
     causes_[cell] = result.cells[cell].causes;
+    for (int cause = 0; cause < kpd::kCauses; ++cause) count(cause, result.cells[cell].cause_events[cause]);
     for (const kpd::ContextPlan& window : result.cells[cell].windows) {
       auto context = std::make_unique<RefContext>();
       context->cell = cell;
@@ -101,6 +108,7 @@ std::vector<RefContext*> Reference::plan(int cells) {
       context->s_count = static_cast<int>(window.special_list.size());
       context->snapshot = window.snapshot;
       context->buffer = std::make_unique<kpd::LlrBuffer>();
+      context->tick_cycle = cycle_;
       for (const StoredReg& reg : log_[cell]) apply(*context, reg);
       created.push_back(context.get());
       contexts_.push_back(std::move(context));
@@ -137,8 +145,36 @@ std::vector<RefContext*> Reference::live_contexts() {
   return list;
 }
 
+void Reference::count(int cause, int events) {
+  if (events == 0) return;
+  cause_counts_[cause] = std::min(cause_counts_[cause] + events, static_cast<int>(KPD_ERR_COUNT_MASK));
+  cause_bits_ |= 1 << cause;
+}
+
+// Only the head window of a cell is open. A beat that a later window covers
+// closes the head early, and a closed window takes no more rows.
+void Reference::close_before(int cell, int slot, int symbol) {
+  std::vector<RefContext*> open;
+  for (auto& entry : contexts_)
+    if (entry->live && entry->cell == cell && !entry->closed && !entry->decodes.empty()) open.push_back(entry.get());
+  auto covers = [&](const RefContext* context) {
+    return context->slot == slot && symbol >= context->first_symbol && symbol <= context->last_symbol;
+  };
+  while (open.size() > 1 && !covers(open.front())) {
+    bool later = false;
+    for (size_t i = 1; i < open.size(); ++i) later = later || covers(open[i]);
+    if (!later) break;
+    open.front()->closed = true;
+    open.front()->closed_early = true;
+    open.front()->close_cycle = cycle_;
+    count(kpd::kInputShort, 1);
+    open.erase(open.begin());
+  }
+}
+
 void Reference::beat(const LlrBeat& beat) {
   int cell = beat.cell();
+  close_before(cell, beat.slot(), beat.symbol());
   Assembly& reg = assembly_[cell];
   int prb = beat.prb();
   int re = beat.re();
@@ -197,12 +233,18 @@ void Reference::store_reg(int cell, const StoredReg& reg) {
 }
 
 void Reference::apply(RefContext& context, const StoredReg& reg) {
+  if (context.closed) return;
   if (context.slot != reg.slot || reg.symbol < context.first_symbol || reg.symbol > context.last_symbol) return;
   if (reg.prb < 0) {
     context.symbols_done = std::max(context.symbols_done, reg.symbol);
+    if (reg.symbol == context.last_symbol) {
+      context.closed = true;
+      context.close_cycle = cycle_;
+    }
     return;
   }
   int row = (reg.symbol - context.first_symbol) * kpd::kPrbs + reg.prb;
+  ++context.rows;
   context.buffer->rows[row] = reg.llrs;
   context.buffer->written[row] = true;
 }
@@ -215,7 +257,7 @@ ModelDecode Reference::run(const RefContext& context, const kpd::Descriptor& des
   decode.gathered = kpd::gather(descriptor, context.snapshot, *context.buffer);
   decode.recovered = kpd::rate_recover(descriptor.k, decode.gathered);
   const kpd::Recovered& recovered = decode.recovered;
-  decode.paths = kpd::scl_decode(recovered.n, recovered.llrs, recovered.frozen, descriptor.k);
+  decode.paths = kpd::fsscl_decode(recovered.n, recovered.llrs, recovered.frozen, descriptor.k);
   decode.result = kpd::crc_check(decode.paths, descriptor, context.snapshot, context.cell);
   return decode;
 }

@@ -31,6 +31,11 @@ struct RefContext {
   int issued = 0;
   int verdicts = 0;
   bool live = true;
+  bool closed = false;        // last tlast seen or closed early by a later window
+  bool closed_early = false;
+  int rows = 0;
+  uint64_t tick_cycle = 0;    // cycle of the tick that planned it
+  uint64_t close_cycle = 0;
 };
 
 struct ModelDecode {
@@ -71,6 +76,12 @@ class Reference {
   const kpd::PlanRequest& pending() const { return pending_; }
   int plan_causes(int cell) const { return causes_[cell]; }
 
+  // Events the model accounts for: plan causes and early closes (INPUT_SHORT).
+  // Cleared by a write of ERR_COUNT and IRQ_STATUS as the registers are.
+  int cause_count(int cause) const { return cause_counts_[cause]; }
+  int cause_bits() const { return cause_bits_; }
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+
  private:
   struct Assembly {
     int prb = -1;
@@ -89,6 +100,8 @@ class Reference {
 
   void store_reg(int cell, const StoredReg& reg);
   void apply(RefContext& context, const StoredReg& reg);
+  void close_before(int cell, int slot, int symbol);
+  void count(int cause, int events);
 
   std::array<kpd::CellConfig, kpd::kCells> shadow_;
   std::array<kpd::CellConfig, kpd::kCells> active_;
@@ -98,6 +111,9 @@ class Reference {
   int commit_ = 0;
   kpd::PlanRequest pending_;
   std::array<int, kpd::kCells> causes_{};
+  std::array<int, kpd::kCauses> cause_counts_{};
+  int cause_bits_ = 0;
+  uint64_t cycle_ = 0;
   std::array<Assembly, kpd::kCells> assembly_;
   // Whole REGs and tlasts of each cell's latest slots. The design may take beats
   // before its window is published, so new contexts replay them.
