@@ -454,10 +454,11 @@ best first. Each carries its ``K`` decisions at the information positions
 in ascending position order (bit ``k`` is the ``k``-th information bit) and
 its metric. ``K >= 36`` always leaves eight active paths.
 
-The second decoder instance is not built yet.
-
-The dispatcher sends each prepared candidate to an idle decoder, and the
-paths leave in sequence-number order.
+Two decoder instances sit behind the dispatcher. It sends each prepared
+candidate to an idle decoder first, and to a spare input buffer only when
+both are busy (there is one input buffer more than there are decoders). The
+paths leave in sequence-number order, so a decoder that finishes early waits
+until the older candidate's paths are out.
 
 CRC check and results
 ---------------------
