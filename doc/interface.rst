@@ -264,7 +264,7 @@ Register accesses take no wait states.
    * - 0x000C
      - STATUS
      - RO
-     - [3:0] tick pending per cell, [7:4] COMMIT copy pending or running per cell, [8] decode in flight.
+     - [3:0] tick pending per cell, [7:4] COMMIT copy scheduled by a tick and not yet finished, per cell, [8] decode in flight.
    * - 0x0010 + 4c
      - CELL_CFG[c]
      - RW

@@ -23,7 +23,9 @@ Work for one slot of one cell flows through the units in this order::
                                    result <-- kpd_crc <-- paths <-- kpd_scl (dispatcher, decoders)
 
 At a tick, ``kpd_cfg`` copies a committed shadow configuration into the
-active bank and hands the tick to the planner. ``kpd_plan`` reads the ticked
+active bank and hands the tick to the planner. A cell's copy starts only
+after the planner has finished both passes of every earlier request of that
+cell, so a slot is always planned from one configuration. ``kpd_plan`` reads the ticked
 BWP, decides which monitoring occasions the slot has, groups them into
 windows of up to three symbols and publishes each window to ``kpd_llrbuf``.
 It then maps the candidates, writes one descriptor per decode into the
@@ -43,7 +45,8 @@ Contexts, snapshots and windows
 Each cell has eight contexts, so that the four windows of one slot and the
 four of the next can be live together. A context holds one window: its slot,
 first and last symbol, a 64-entry descriptor list and a 64-word snapshot. It
-is taken by the planner in pass 1 (the lowest-indexed free one) and freed by
+is taken by the planner in pass 1 (the lowest-indexed one that was free
+when the plan request was taken) and freed by
 the scheduler when its window is closed, its plan is committed and it has
 received one verdict per decode. A committed context with no decodes is
 cancelled instead, which also frees any LLR buffer already bound to it. The scheduler releases
@@ -242,8 +245,10 @@ when the context is cancelled.
 
 A beat that no published window of its cell covers is held while the
 cell's tick is pending or in pass 1, and otherwise dropped (INPUT_UNPLANNED).
-Beats for a cancelled window or an older slot are dropped silently, also
-during a hold. Slot numbers cannot be ordered across a frame wrap without
+Beats for a cancelled window or an older slot are dropped silently. During
+a hold such a beat is held like any other, because slot numbers repeat every
+frame, and it is dropped silently only if no published window covers it once
+the hold ends. Slot numbers cannot be ordered across a frame wrap without
 mu, so a beat counts as a newer slot only when a later published window of
 its cell covers it. LLRs are stored with -32 taken as -31, LLR ``i`` of a
 row at bits ``6i+5:6i``.

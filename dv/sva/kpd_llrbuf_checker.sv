@@ -18,7 +18,9 @@ module kpd_llrbuf_checker (
     input wire                       binding,
     input wire [     `KPD_BUF_W-1:0] free_buf,
     input wire                       row_write,
-    input wire [     `KPD_BUF_W-1:0] row_write_buf
+    input wire [     `KPD_BUF_W-1:0] row_write_buf,
+    input wire                       beat_drop,
+    input wire                       beat_held
 );
 
   // window channel from the planner
@@ -80,6 +82,13 @@ module kpd_llrbuf_checker (
   endproperty
   a_write_bound : assert property (p_write_bound);
 
+  // a beat of a cell on hold waits, even one that looks stale
+  property p_no_drop_on_hold;
+    @(posedge clk) disable iff (!rst_n)
+    !(beat_drop && beat_held);
+  endproperty
+  a_no_drop_on_hold : assert property (p_no_drop_on_hold);
+
 endmodule
 
 bind kpd_llrbuf kpd_llrbuf_checker u_llrbuf_checker (
@@ -99,5 +108,7 @@ bind kpd_llrbuf kpd_llrbuf_checker u_llrbuf_checker (
     .binding      (binding),
     .free_buf     (free_buf),
     .row_write    (s3_wr),
-    .row_write_buf(s3_buf_reg)
+    .row_write_buf(s3_buf_reg),
+    .beat_drop    (act_drop),
+    .beat_held    (hold_cells[beat_cell])
 );

@@ -205,8 +205,10 @@ module kpd_llrbuf (
 
   assign act_accept = ready_to_look & cur_in_head & (cur_bound | free_any);
   assign act_close_early = ready_to_look & ~cur_in_head & cur_later;
-  assign act_drop = ready_to_look & ~cur_in_head & ~cur_later &
-      (cur_silent | ~hold_cells[beat_cell]);
+  // A held beat is never dropped, not even silently. Slot numbers repeat every
+  // frame, so a beat that matches a retired or cancelled slot may belong to
+  // the slot being planned, and only its published windows can tell.
+  assign act_drop = ready_to_look & ~cur_in_head & ~cur_later & ~hold_cells[beat_cell];
   assign act_unplanned = act_drop & ~cur_silent;
   assign in_ready = act_accept | act_drop;
 

@@ -328,8 +328,8 @@ module tb_llrbuf;
         model_retire(c);
         continue;
       end
-      if (m_cset.exists(c * 4096 + b.slot * 16 + b.sym) || model_older(c, b.slot)) return 1;
       if (hold_cells[c]) return 0;
+      if (m_cset.exists(c * 4096 + b.slot * 16 + b.sym) || model_older(c, b.slot)) return 1;
       m_unplanned++;
       return 1;
     end
@@ -707,6 +707,40 @@ module tb_llrbuf;
     finish_test("hold");
   endtask
 
+  // slot 0 comes back in a new frame while its tick is still planned
+  task automatic test_hold_slot_reuse();
+    beat_t q[$];
+    do_reset();
+    publish(1, 0, 0, 0, 0);
+    make_symbol(q, 1, 0, 0, 6, 8);
+    send(q, 0);
+    drain();
+    publish(1, 1, 10, 0, 0);
+    q.delete();
+    make_symbol(q, 1, 10, 0, 6, 8);
+    send(q, 0);
+    drain();
+    watchdog_on = 0;
+    hold_cells = 4'b0010;
+    q.delete();
+    make_symbol(q, 1, 0, 0, 12, 8);
+    fork
+      send(q, 0);
+      begin
+        repeat (40) @(negedge clk);
+        if (stall_max < 20) fail("beats of the reused slot were not held");
+        publish(1, 2, 0, 0, 0);
+        repeat (5) @(negedge clk);
+        hold_cells = 4'b0000;
+      end
+    join
+    drain();
+    if (got_unplanned != 0) fail("held beats were dropped");
+    if (!(ev_seen[1*8+2] && ev_closed[1*8+2])) fail("window of the reused slot did not close");
+    check_windows(1);
+    finish_test("hold_slot_reuse");
+  endtask
+
   task automatic test_cancel_before();
     beat_t q[$];
     do_reset();
@@ -864,6 +898,7 @@ module tb_llrbuf;
     test_early_close();
     test_unplanned();
     test_hold();
+    test_hold_slot_reuse();
     test_cancel_before();
     test_cancel_during();
     test_cancel_after();
