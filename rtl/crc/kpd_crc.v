@@ -127,6 +127,7 @@ module kpd_crc (
   reg  [           RNTIS-1:0] rnti_valid_reg;
 
   // per-decode constants
+  reg  [        `KPD_K_W-1:0] decode_k_reg;
   reg  [       `KPD_KMAX-1:0] select_reg;
   reg  [        `KPD_K_W-1:0] shift_reg;
   reg  [                23:0] ones_reg;
@@ -153,8 +154,7 @@ module kpd_crc (
   wire                        datapath_rst_n;
 
   // descriptor fields
-  wire [        `KPD_K_W-1:0] desc_k;
-  wire [        `KPD_A_W-1:0] desc_a;
+  wire [        `KPD_A_W-1:0] decode_a;
   wire [           SIZES-1:0] desc_sizes;
   wire [           TYPES-1:0] desc_types;
   wire [            SETS-1:0] desc_sets;
@@ -164,8 +164,7 @@ module kpd_crc (
   assign head_cell      = desc_entry[`KPD_DESC_W+:`KPD_CELL_W];
   assign head_ctx       = desc_entry[`KPD_DESC_W+`KPD_CELL_W+:`KPD_CTX_W];
   assign head_seq       = desc_entry[ENTRY_W-1-:`KPD_SEQ_W];
-  assign desc_k         = head_desc[`KPD_D_K];
-  assign desc_a         = desc_k - 8'd24;
+  assign decode_a       = decode_k_reg - 8'd24;
   assign desc_sizes     = head_desc[`KPD_D_SIZE_MASK];
   assign desc_types     = head_desc[`KPD_D_RNTI_MASK];
   assign desc_sets      = head_desc[`KPD_D_SET_MASK];
@@ -249,18 +248,21 @@ module kpd_crc (
     for (size = 0; size < SIZES; size = size + 1) begin
       size_a = size_a_reg[size*`KPD_A_W+:`KPD_A_W];
       size_mask_next[size*`KPD_AMAX+:`KPD_AMAX] = ~({`KPD_AMAX{1'b1}} << size_a);
-      size_usable_next[size] = desc_sizes[size] & (size_a != 8'd0) & (size_a <= desc_a);
+      size_usable_next[size] = desc_sizes[size] & (size_a != 8'd0) & (size_a <= decode_a);
     end
   end
 
+  // The head of the queue holds still from S_IDLE to S_PUSH, so its K is
+  // taken during the copy to keep the queue's read mux off the select compare.
   always @(posedge clk) begin
+    if (state_reg == S_LOAD) decode_k_reg <= head_desc[`KPD_D_K];
     if (state_reg == S_PREP) begin
       for (item = 0; item < `KPD_KMAX; item = item + 1) begin
-        select_reg[item] <= (kpd_tab_ilv(item[7:0]) >= 8'd164 - desc_k);
+        select_reg[item] <= (kpd_tab_ilv(item[7:0]) >= 8'd164 - decode_k_reg);
       end
-      shift_reg     <= 8'd164 - desc_k;
-      ones_reg      <= kpd_tab_crc_ones(desc_k);
-      info_mask_reg <= ~({`KPD_AMAX{1'b1}} << desc_a);
+      shift_reg     <= 8'd164 - decode_k_reg;
+      ones_reg      <= kpd_tab_crc_ones(decode_k_reg);
+      info_mask_reg <= ~({`KPD_AMAX{1'b1}} << decode_a);
       for (item = 0; item < RNTIS; item = item + 1) begin
         rnti_usable_reg[item] <= rnti_valid_reg[item] & desc_types[rnti_type_reg[item*TYPE_W+:TYPE_W]];
       end

@@ -362,7 +362,9 @@ module kpd_gather_map (
   wire [WORD_W-1:0] pe_bit_hot;
   reg  [       4:0] pe_word_idx;
   reg  [       3:0] pe_bit_idx;
-  wire [       8:0] pe_bundle;
+  reg  [       9:0] pe_word_rb;
+  reg  [       9:0] pe_bit_rb;
+  wire [       9:0] pe_rb;
   reg  [  BM_W-1:0] pe_cleared;
 
   always @* begin
@@ -373,13 +375,33 @@ module kpd_gather_map (
 
   assign pe_word_hot = pe_nonzero & ~(pe_nonzero -{{(WORDS - 1) {1'b0}}, 1'b1});
 
+  // RB of bundle b is b x w modulo 1024
+  function [9:0] bundle_rb;
+    input [8:0] bundle;
+    input [2:0] width;
+    reg [9:0] wide;
+    begin
+      wide = {1'b0, bundle};
+      case (width)
+        3'd2:    bundle_rb = {wide[8:0], 1'b0};
+        3'd3:    bundle_rb = wide + {wide[8:0], 1'b0};
+        3'd6:    bundle_rb = {wide[8:0], 1'b0} + {wide[7:0], 2'b0};
+        default: bundle_rb = wide;
+      endcase
+    end
+  endfunction
+
+  // The word and bit selects pick scaled constants, not indices, so that the
+  // encoder and the multiply by w do not sit one after the other.
   always @* begin
     pe_word     = {WORD_W{1'b0}};
     pe_word_idx = 5'd0;
+    pe_word_rb  = 10'd0;
     for (idx = 0; idx < WORDS; idx = idx + 1) begin
       if (pe_word_hot[idx]) begin
         pe_word     = pe_word | walk_work_reg[idx*WORD_W+:WORD_W];
         pe_word_idx = pe_word_idx | idx[4:0];
+        pe_word_rb  = pe_word_rb | bundle_rb({idx[4:0], 4'd0}, slot_w_reg[walk_slot_reg]);
       end
     end
   end
@@ -388,22 +410,23 @@ module kpd_gather_map (
 
   always @* begin
     pe_bit_idx = 4'd0;
+    pe_bit_rb  = 10'd0;
     for (idx = 0; idx < WORD_W; idx = idx + 1) begin
-      if (pe_bit_hot[idx]) pe_bit_idx = pe_bit_idx | idx[3:0];
+      if (pe_bit_hot[idx]) begin
+        pe_bit_idx = pe_bit_idx | idx[3:0];
+        pe_bit_rb  = pe_bit_rb | bundle_rb(idx[8:0], slot_w_reg[walk_slot_reg]);
+      end
     end
     for (idx = 0; idx < BM_W; idx = idx + 1) begin
       pe_cleared[idx] = walk_work_reg[idx] & ~(pe_word_hot[idx/WORD_W] & pe_bit_hot[idx%WORD_W]);
     end
   end
 
-  assign pe_bundle = {pe_word_idx, pe_bit_idx};
+  assign pe_rb           = pe_word_rb + pe_bit_rb;
 
   // walk control
-  wire [8:0] walk_bundle;
-
   assign walk_start      = ~walk_active_reg & slot_full_reg[walk_slot_reg];
   assign walk_emit       = walk_active_reg & pipe_en;
-  assign walk_bundle     = (walk_t_reg == 3'd0) ? pe_bundle : walk_cur_reg;
   assign walk_bundle_end = (walk_t_reg == slot_w_reg[walk_slot_reg] - 3'd1);
   assign walk_sym_end    = walk_bundle_end & (walk_bcnt_reg == 6'd1);
   assign walk_job_end    = (walk_regs_reg == 7'd1);
@@ -431,7 +454,7 @@ module kpd_gather_map (
     end else if (walk_emit) begin
       walk_first_reg <= 1'b0;
       walk_regs_reg  <= walk_regs_reg - 7'd1;
-      if (walk_t_reg == 3'd0) walk_cur_reg <= pe_bundle;
+      if (walk_t_reg == 3'd0) walk_cur_reg <= {pe_word_idx, pe_bit_idx};
       walk_t_reg <= walk_bundle_end ? 3'd0 : walk_t_reg + 3'd1;
       if (walk_sym_end) begin
         walk_work_reg <= slot_bm_reg[walk_slot_reg];
@@ -492,21 +515,12 @@ module kpd_gather_map (
 
   assign pipe_en = ~issue_valid_reg | m_ready;
 
-  // RB = bundle x w + t
-  reg  [9:0] rb_calc;
-  wire [9:0] bundle_ext;
+  // RB = bundle x w + t, where t is zero on the bundle's first RB
+  wire [9:0] cur_rb;
+  wire [9:0] rb_calc;
 
-  assign bundle_ext = {1'b0, walk_bundle};
-
-  always @* begin
-    case (slot_w_reg[walk_slot_reg])
-      3'd2:    rb_calc = {bundle_ext[8:0], 1'b0};
-      3'd3:    rb_calc = bundle_ext + {bundle_ext[8:0], 1'b0};
-      3'd6:    rb_calc = {bundle_ext[8:0], 1'b0} + {bundle_ext[7:0], 2'b0};
-      default: rb_calc = bundle_ext;
-    endcase
-    rb_calc = rb_calc + {7'd0, walk_t_reg};
-  end
+  assign cur_rb  = bundle_rb(walk_cur_reg, slot_w_reg[walk_slot_reg]);
+  assign rb_calc = (walk_t_reg == 3'd0) ? pe_rb : cur_rb + {7'd0, walk_t_reg};
 
   // rank = RB / 6, exact for RB below 2048
   // verilator lint_off UNUSEDSIGNAL

@@ -328,8 +328,28 @@ def budget_test(seed):
     return t
 
 
+# Every K needs its own size, and a run has at most 32 contexts of four sizes each,
+# so the sweep from A = 12 to 140 is split over two runs.
+def k_sweep_test(name, seed, first, last):
+    t = Test(name, seed)
+    sizes = list(range(first, last + 1))
+    contexts = [(c, x) for c in range(4) for x in range(8)]
+    for n in range(0, len(sizes), 4):
+        cell, ctx = contexts[n // 4]
+        group = sizes[n:n + 4]
+        rntis = basic_rntis(t.rng)
+        slots = [(a, 0, 0x01) for a in group] + [(0, 0, 0)] * (4 - len(group))
+        t.snapshot(cell, ctx, slots, ALL_SETS_USS, rntis, bwp=t.rng.randrange(4))
+        for s, size in enumerate(group):
+            bits = encode_path(t.payload(size), k_of(size), rntis[0][0])
+            t.decode(cell, ctx, k_of(size), 1 << s, 0x01, 0b1, {size % 8: bits})
+    return t
+
+
 def all_tests(seed):
     tests = [size_test(a, seed + a) for a in (1, 11, 12, 40, 140)]
+    tests += [k_sweep_test("k_sweep_low", seed + 5, 12, 75),
+              k_sweep_test("k_sweep_high", seed + 6, 76, 140)]
     tests += [type_miss_test(seed), crc_error_test(seed), padding_test(seed), two_rnti_test(seed),
               margin_test(seed)]
     tests.append(stream_test("backpressure", seed + 1, 36, ready=1, valid=100, noise=0, fill=1,
