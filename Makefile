@@ -19,6 +19,7 @@ PYTHON    ?= python3
 include dv/scripts/mutants.mk
 -include dv/scripts/coverage.mk
 -include dv/unit/model/bler.mk
+-include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Run the formal proofs and the planted faults, print one line per check."""
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+
+FIFO_PROPS = ["a_level_bound", "a_level_count", "a_valid_empty", "a_output_hold",
+              "a_track_head"]
+SCL_ALL = ["a_load_owned", "a_dispatch_full", "a_dispatch_order", "a_start_idle",
+           "a_owner_busy", "a_owner_exclusive", "a_dispatch_prompt", "a_path_order",
+           "a_path_eight", "a_path_hold"]
+
+# name, sby file, task, kind, properties
+PROOFS = [
+    ("fifo", "kpd_fifo.sby", "prove", "unbounded (abc pdr)", FIFO_PROPS),
+    ("scl", "kpd_scl.sby", "start", "unbounded (abc pdr)", ["a_start_idle"]),
+    ("scl", "kpd_scl.sby", "bounded", "bounded, 30 cycles from reset (smtbmc bitwuzla)", SCL_ALL),
+]
+
+FIFO_RTL = "rtl/common/kpd_fifo.v"
+SCL_RTL = "rtl/scl/kpd_scl.v"
+
+# simulator benches: top and files, the same harnesses as the proofs
+SIM_BENCHES = {
+    "fifo": ("tb_kpd_fifo_props",
+             [FIFO_RTL, "dv/formal/kpd_fifo_props.sv", "dv/formal/tb_kpd_fifo_props.sv"]),
+    "scl": ("tb_kpd_scl_props",
+            [FIFO_RTL, SCL_RTL, "dv/formal/kpd_scl_dec_stub.sv", "dv/formal/kpd_scl_props.sv",
+             "dv/formal/tb_kpd_scl_props.sv"]),
+}
+
+# name, sby file, product file, text, replacement, property expected to fail
+FAULTS = [
+    ("fifo_overfill", "kpd_fifo.sby", FIFO_RTL,
+     "assign s_ready = (count_reg != DEPTH[DEPTH_W:0]);", "assign s_ready = 1'b1;",
+     "a_level_bound"),
+    ("fifo_count_both", "kpd_fifo.sby", FIFO_RTL,
+     "else if (pop & ~push) count_reg", "else if (pop) count_reg", "a_level_count"),
+    ("fifo_valid_late", "kpd_fifo.sby", FIFO_RTL,
+     "assign m_valid = (count_reg != {(DEPTH_W + 1) {1'b0}});",
+     "assign m_valid = (count_reg > 1);", "a_valid_empty"),
+    ("fifo_write_full", "kpd_fifo.sby", FIFO_RTL,
+     "if (push) mem[wr_ptr_reg] <= s_data;", "if (s_valid) mem[wr_ptr_reg] <= s_data;",
+     "a_output_hold"),
+    ("fifo_read_skip", "kpd_fifo.sby", FIFO_RTL,
+     "if (pop) rd_ptr_reg <= rd_ptr_reg + 1'b1;",
+     "if (pop) rd_ptr_reg <= rd_ptr_reg + 1'b1 + (count_reg == 3'd3);", "a_track_head"),
+    ("scl_load_first", "kpd_scl.sby", SCL_RTL,
+     "if (buf_free[free_index]) first_free", "if (1'b1) first_free", "a_load_owned"),
+    ("scl_queue_first", "kpd_scl.sby", SCL_RTL,
+     ".s_valid(accept & s_last),", ".s_valid(accept & s_first),", "a_dispatch_full"),
+    ("scl_queue_skip", "kpd_scl.sby", SCL_RTL,
+     ".s_data (load_target),", ".s_data (load_target + (s_seq[1:0] == 2'd2)),",
+     "a_dispatch_order"),
+    ("scl_start_busy", "kpd_scl.sby", SCL_RTL,
+     "assign start   = dispatch & (idle_pick == decoder);",
+     "assign start   = full_valid & order_ready & (idle_pick == decoder);", "a_start_idle"),
+    ("scl_busy_unmarked", "kpd_scl.sby", SCL_RTL,
+     "buf_state_reg[2*buffer+:2] <= BS_BUSY;", "buf_state_reg[2*buffer+:2] <= BS_FULL;",
+     "a_owner_busy"),
+    ("scl_buffer_copied", "kpd_scl.sby", SCL_RTL,
+     "if (start) dec_buf_reg[decoder*BUF_W+:BUF_W] <= full_buf;",
+     ("if (start) dec_buf_reg[decoder*BUF_W+:BUF_W] <= (decoder == 1 && "
+      "buf_state_reg[2*dec_buf_reg[0+:BUF_W]+:2] == BS_BUSY && !dec_release[0]) ? dec_buf_reg[0+:BUF_W] : full_buf;"),
+     "a_owner_exclusive"),
+    ("scl_wait_both", "kpd_scl.sby", SCL_RTL,
+     "assign dispatch = full_valid & (|dec_idle) & order_ready;",
+     "assign dispatch = full_valid & (&dec_idle) & order_ready;", "a_dispatch_prompt"),
+    ("scl_order_swap", "kpd_scl.sby", SCL_RTL,
+     ".s_data (idle_pick),", ".s_data (~idle_pick),", "a_path_order"),
+    ("scl_last_any", "kpd_scl.sby", SCL_RTL,
+     "assign m_last = dec_m_last[order_head];", "assign m_last = |dec_m_last;",
+     "a_path_eight"),
+    ("scl_ready_ignored", "kpd_scl.sby", SCL_RTL,
+     "assign dec_m_ready[decoder] = m_ready & order_valid",
+     "assign dec_m_ready[decoder] = order_valid", "a_path_hold"),
+]
+
+
+def plant(fault, folder):
+    """Copy the product file with the fault in it, return the copy's path."""
+    name, _, product, text, replacement, _ = fault
+    source = (ROOT / product).read_text()
+    if source.count(text) != 1:
+        return None
+    folder.mkdir(parents=True, exist_ok=True)
+    copy = folder / Path(product).name
+    copy.write_text(source.replace(text, replacement))
+    return copy
+
+
+def sby_with(sby, product, copy, folder):
+    """Write the sby file with absolute paths and the product file swapped."""
+    lines = []
+    section = ""
+    for line in (HERE / sby).read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            section = stripped
+        elif section == "[files]" and stripped:
+            parts = stripped.split()
+            path = (HERE / parts[-1]).resolve()
+            if copy is not None and path == (ROOT / product).resolve():
+                path = copy
+            parts[-1] = str(path)
+            line = " ".join(parts)
+        lines.append(line)
+    target = folder / sby
+    target.write_text("\n".join(lines) + "\n")
+    return target
+
+
+def run_sby(sby_path, task, workdir, timeout):
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    start = time.monotonic()
+    try:
+        result = subprocess.run(["sby", "-f", "-d", str(workdir), str(sby_path), task],
+                                cwd=sby_path.parent, capture_output=True, text=True,
+                                timeout=timeout)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired as expired:
+        log = (expired.stdout or b"").decode(errors="replace") + "\nTIMEOUT\n"
+    elapsed = time.monotonic() - start
+    (workdir.parent / (workdir.name + ".log")).write_text(log)
+    status = "ERROR"
+    status_file = workdir / "status"
+    if status_file.exists():
+        words = status_file.read_text().split()
+        status = words[0] if words else "ERROR"
+    if "TIMEOUT" in log:
+        status = "TIMEOUT"
+    failed = set(re.findall(r"failed assertion \S+?\.(a_\w+)", log))
+    model = workdir / "model" / "design_prep.il"
+    in_model = set()
+    if model.exists():
+        in_model = set(re.findall(r"cell \$assert \\(a_\w+)", model.read_text()))
+    return status, elapsed, failed, in_model
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
+    parser.add_argument("--timeout", type=int, default=540)
+    parser.add_argument("--only", choices=["proofs", "faults"])
+    parser.add_argument("--prefix", default="", help="faults whose name starts with this")
+    parser.add_argument("--plant", metavar="FAULT", help="only write the faulty copy")
+    parser.add_argument("--sim-plan", action="store_true",
+                        help="plant every fault and print the simulator runs")
+    args = parser.parse_args()
+    build = Path(args.build)
+
+    if args.sim_plan:
+        for name, (top, files) in SIM_BENCHES.items():
+            print(f"{name}|{top}|-|{' '.join(str(ROOT / f) for f in files)}")
+        for fault in FAULTS:
+            bench = fault[0].split("_")[0]
+            top, files = SIM_BENCHES[bench]
+            copy = plant(fault, build / "planted" / fault[0])
+            if copy is None:
+                print(f"{fault[0]}|{top}|missing|")
+                continue
+            paths = [copy if f == fault[2] else ROOT / f for f in files]
+            print(f"{fault[0]}|{top}|{fault[5]}|{' '.join(str(p) for p in paths)}")
+        return 0
+    if args.plant:
+        fault = next((f for f in FAULTS if f[0] == args.plant), None)
+        copy = plant(fault, build / "planted" / args.plant) if fault else None
+        if copy is None:
+            print(f"FAIL plant {args.plant}: fault text not found once in the product")
+            return 1
+        print(copy)
+        return 0
+
+    passed = failed = 0
+    rows = []
+
+    if args.only != "faults":
+        for name, sby, task, kind, props in PROOFS:
+            folder = build / "proofs"
+            folder.mkdir(parents=True, exist_ok=True)
+            sby_path = sby_with(sby, None, None, folder)
+            status, elapsed, fails, in_model = run_sby(sby_path, task,
+                                                       folder / f"{name}_{task}", args.timeout)
+            for prop in props:
+                if prop not in in_model:
+                    why = "not in the proof model"
+                elif status != "PASS":
+                    why = "counterexample" if prop in fails else f"proof {status.lower()}"
+                else:
+                    why = ""
+                label = f"{name}.{task}.{prop}"
+                if why:
+                    failed += 1
+                    print(f"FAIL {label}: {why} ({kind}, {elapsed:.0f} s)")
+                else:
+                    passed += 1
+                    print(f"PASS {label} ({kind}, {elapsed:.0f} s)")
+                rows.append((label, kind, "fail" if why else "pass", f"{elapsed:.0f}"))
+
+    if args.only != "proofs":
+        for fault in [f for f in FAULTS if f[0].startswith(args.prefix)]:
+            name, sby, product, _, _, expect = fault
+            folder = build / "faults" / name
+            copy = plant(fault, folder)
+            label = f"fault {name}"
+            if copy is None:
+                failed += 1
+                print(f"FAIL {label}: fault text not found once in {product}")
+                continue
+            sby_path = sby_with(sby, product, copy, folder)
+            status, elapsed, fails, _ = run_sby(sby_path, "fault", folder / "run", args.timeout)
+            if status == "FAIL" and expect in fails:
+                passed += 1
+                print(f"PASS {label}: caught by {expect} ({elapsed:.0f} s)")
+            else:
+                failed += 1
+                seen = ", ".join(sorted(fails)) or "nothing"
+                print(f"FAIL {label}: {expect} not violated, status {status}, failed {seen}")
+
+    (build / "results.txt").write_text("".join(" ".join(row) + "\n" for row in rows))
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
