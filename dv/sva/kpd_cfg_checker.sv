@@ -30,6 +30,8 @@ module kpd_cfg_checker (
     input wire                               apb_sh_we,
     input wire                               copy_sh_en,
     input wire                               copy_act_we,
+    input wire [        `KPD_CFG_ADDR_W-1:0] copy_act_addr,
+    input wire [             `KPD_CELLS-1:0] plan_busy,
     input wire                               apb_act_en,
     input wire                               group_push,
     input wire                               group_push_ready,
@@ -127,6 +129,12 @@ module kpd_cfg_checker (
           copy_cells[cell_index] |-> commit_bits[cell_index])
       else $error("copy of cell %0d without its COMMIT bit", cell_index);
 
+      a_copy_after_plan :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          copy_act_we && copy_act_addr[`KPD_CFG_ADDR_W-1-:`KPD_CELL_W] == cell_index |->
+          !plan_busy[cell_index])
+      else $error("copy wrote cell %0d while the planner still held a request of it", cell_index);
+
       a_done_ends_copy :
       assert property (@(posedge clk) disable iff (!rst_n)
           commit_done[cell_index] |-> copy_cells[cell_index])
@@ -170,6 +178,8 @@ bind kpd_cfg kpd_cfg_checker u_kpd_cfg_checker (
     .apb_sh_we       (apb_sh_we),
     .copy_sh_en      (copy_sh_en),
     .copy_act_we     (copy_act_we),
+    .copy_act_addr   (copy_act_addr),
+    .plan_busy       (plan_busy),
     .apb_act_en      (apb_act_en),
     .group_push      (u_tick.push),
     .group_push_ready(u_tick.push_ready),

@@ -2,30 +2,36 @@
 `include "kpd_defs.vh"
 
 module kpd_plan_checker (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     m_win_valid,
-    input wire                     m_win_ready,
-    input wire [  `KPD_CELL_W-1:0] m_win_cell,
-    input wire [   `KPD_CTX_W-1:0] m_win_ctx,
-    input wire [  `KPD_SLOT_W-1:0] m_win_slot,
-    input wire [   `KPD_SYM_W-1:0] m_win_first_sym,
-    input wire [   `KPD_SYM_W-1:0] m_win_last_sym,
-    input wire                     m_commit_valid,
-    input wire                     m_commit_ready,
-    input wire [  `KPD_CELL_W-1:0] m_commit_cell,
-    input wire [   `KPD_CTX_W-1:0] m_commit_ctx,
-    input wire [              6:0] m_commit_c_count,
-    input wire [              6:0] m_commit_s_count,
-    input wire                     ctx_release_valid,
-    input wire [`KPD_CTX_ID_W-1:0] ctx_release_id,
-    input wire [              6:0] dec_count,
-    input wire [              8:0] cce_count,
-    input wire [              5:0] m_limit,
-    input wire [              7:0] c_limit,
-    input wire                     pass2_busy,
-    input wire [             27:0] c_counts,
-    input wire [             27:0] s_counts
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       plan_req_valid,
+    input wire                       plan_req_ready,
+    input wire [     `KPD_CELLS-1:0] plan_req_cells,
+    input wire [     `KPD_CELLS-1:0] plan_busy,
+    input wire                       act_rd_en,
+    input wire [`KPD_CFG_ADDR_W-1:0] act_rd_addr,
+    input wire                       m_win_valid,
+    input wire                       m_win_ready,
+    input wire [    `KPD_CELL_W-1:0] m_win_cell,
+    input wire [     `KPD_CTX_W-1:0] m_win_ctx,
+    input wire [    `KPD_SLOT_W-1:0] m_win_slot,
+    input wire [     `KPD_SYM_W-1:0] m_win_first_sym,
+    input wire [     `KPD_SYM_W-1:0] m_win_last_sym,
+    input wire                       m_commit_valid,
+    input wire                       m_commit_ready,
+    input wire [    `KPD_CELL_W-1:0] m_commit_cell,
+    input wire [     `KPD_CTX_W-1:0] m_commit_ctx,
+    input wire [                6:0] m_commit_c_count,
+    input wire [                6:0] m_commit_s_count,
+    input wire                       ctx_release_valid,
+    input wire [  `KPD_CTX_ID_W-1:0] ctx_release_id,
+    input wire [                6:0] dec_count,
+    input wire [                8:0] cce_count,
+    input wire [                5:0] m_limit,
+    input wire [                7:0] c_limit,
+    input wire                       pass2_busy,
+    input wire [               27:0] c_counts,
+    input wire [               27:0] s_counts
 );
 
   reg  [31:0] free_shadow;
@@ -85,6 +91,22 @@ module kpd_plan_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_commit_valid |-> ({1'b0, m_commit_c_count} + {1'b0, m_commit_s_count}) <= 8'd64);
 
+  // a cell stays busy from its request to its last read and commit
+  busy_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_req_valid && plan_req_ready |=> (plan_busy & $past(
+      plan_req_cells
+  )) == $past(
+      plan_req_cells
+  ));
+
+  busy_while_reading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_rd_en |-> plan_busy[act_rd_addr[`KPD_CFG_ADDR_W-1-:`KPD_CELL_W]]);
+
+  busy_while_committing :
+  assert property (@(posedge clk) disable iff (!rst_n) m_commit_valid |-> plan_busy[m_commit_cell]);
+
   // limits of the cell in pass 2
   decode_limit :
   assert property (@(posedge clk) disable iff (!rst_n) pass2_busy |-> dec_count <= {1'b0, m_limit});
@@ -104,6 +126,12 @@ endmodule
 bind kpd_plan kpd_plan_checker u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .plan_req_valid   (plan_req_valid),
+    .plan_req_ready   (plan_req_ready),
+    .plan_req_cells   (plan_req_cells),
+    .plan_busy        (plan_busy),
+    .act_rd_en        (act_rd_en),
+    .act_rd_addr      (act_rd_addr),
     .m_win_valid      (m_win_valid),
     .m_win_ready      (m_win_ready),
     .m_win_cell       (m_win_cell),

@@ -2,7 +2,8 @@
 //
 // Software writes the shadow bank over APB and sets COMMIT. At the cell's
 // next accepted tick the cell's words are copied into the active bank, and
-// only then is the tick offered to the planner as a plan request. The
+// only then is the tick offered to the planner as a plan request. The copy
+// waits until the planner holds no earlier request of the cell. The
 // planner reads the active bank with priority over the APB debug reads and
 // the copy writes.
 `include "kpd_defs.vh"
@@ -34,6 +35,7 @@ module kpd_cfg (
     output wire [ `KPD_CELLS*`KPD_SLOT_W-1:0] plan_req_slot,
     output wire [  `KPD_CELLS*`KPD_BWP_W-1:0] plan_req_bwp,
     output wire [             `KPD_CELLS-1:0] tick_pending,
+    input  wire [             `KPD_CELLS-1:0] plan_busy,
     input  wire                               act_rd_en,
     input  wire [        `KPD_CFG_ADDR_W-1:0] act_rd_addr,
     output wire [                       31:0] act_rd_data,
@@ -61,6 +63,7 @@ module kpd_cfg (
   wire [     `KPD_CELLS-1:0] copy_cells;
   wire [     `KPD_CELLS-1:0] copy_request;
   wire [     `KPD_CELLS-1:0] head_cells;
+  wire [     `KPD_CELLS-1:0] offered_cells;
   wire                       overrun;
 
   wire [               31:0] irq_status;
@@ -160,6 +163,7 @@ module kpd_cfg (
       .copy_cells    (copy_cells),
       .copy_request  (copy_request),
       .head_cells    (head_cells),
+      .offered_cells (offered_cells),
       .overrun       (overrun),
       .plan_req_valid(plan_req_valid),
       .plan_req_ready(plan_req_ready),
@@ -175,6 +179,7 @@ module kpd_cfg (
       .rst_n        (rst_n),
       .copy_request (copy_request),
       .head_cells   (head_cells),
+      .planned_cells(plan_busy | offered_cells),
       .act_port_busy(act_rd_en | apb_act_en),
       .copy_cells   (copy_cells),
       .copy_done    (commit_done),

@@ -1,10 +1,12 @@
 // COMMIT copy of one cell's 256 words from the shadow to the active bank
 //
 // Copies wait in a pending mask and run one at a time, cells of the oldest
-// queued plan request first. Shadow reads stream one word a cycle. A word
-// that cannot be written because the active port is taken parks in a hold
-// register. The next shadow read is issued only while nothing is parked, so
-// the hold and a read in flight are never both occupied.
+// queued plan request first. A cell's copy starts only once the planner has
+// finished every earlier request of the cell and none is offered to it.
+// Shadow reads stream one word a cycle. A word that cannot be written
+// because the active port is taken parks in a hold register. The next shadow
+// read is issued only while nothing is parked, so the hold and a read in
+// flight are never both occupied.
 `include "kpd_defs.vh"
 
 module kpd_cfg_copy (
@@ -12,6 +14,7 @@ module kpd_cfg_copy (
     input  wire                       rst_n,
     input  wire [     `KPD_CELLS-1:0] copy_request,
     input  wire [     `KPD_CELLS-1:0] head_cells,
+    input  wire [     `KPD_CELLS-1:0] planned_cells,
     input  wire                       act_port_busy,
     output wire [     `KPD_CELLS-1:0] copy_cells,
     output wire [     `KPD_CELLS-1:0] copy_done,
@@ -41,6 +44,7 @@ module kpd_cfg_copy (
   wire                   hold_next;
   wire                   last_write;
   wire                   start;
+  wire [ `KPD_CELLS-1:0] startable;
   wire [ `KPD_CELLS-1:0] preferred;
   wire [ `KPD_CELLS-1:0] choice;
   reg  [`KPD_CELL_W-1:0] start_cell;
@@ -48,8 +52,9 @@ module kpd_cfg_copy (
   wire [ `KPD_CELLS-1:0] running_onehot;
 
   // next cell, lowest index of the oldest request that needs one
-  assign preferred = pending_reg & head_cells;
-  assign choice    = (|preferred) ? preferred : pending_reg;
+  assign startable = pending_reg & ~planned_cells;
+  assign preferred = startable & head_cells;
+  assign choice    = (|preferred) ? preferred : startable;
 
   integer cell_index;
 
@@ -60,7 +65,7 @@ module kpd_cfg_copy (
     end
   end
 
-  assign start = ~running_reg & (|pending_reg);
+  assign start = ~running_reg & (|startable);
   assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << start_cell) : {`KPD_CELLS{1'b0}};
   assign running_onehot = running_reg ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << cell_reg) : {`KPD_CELLS{1'b0}};
 

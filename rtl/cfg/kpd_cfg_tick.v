@@ -21,6 +21,7 @@ module kpd_cfg_tick (
     input  wire [             `KPD_CELLS-1:0] copy_cells,
     output wire [             `KPD_CELLS-1:0] copy_request,
     output wire [             `KPD_CELLS-1:0] head_cells,
+    output wire [             `KPD_CELLS-1:0] offered_cells,
     output wire                               overrun,
     output wire                               plan_req_valid,
     input  wire                               plan_req_ready,
@@ -151,5 +152,6 @@ module kpd_cfg_tick (
   assign plan_req_slot  = req_slot_reg;
   assign plan_req_bwp   = req_bwp_reg;
   assign tick_pending   = queued_reg | offered;
+  assign offered_cells  = offered;
 
 endmodule

@@ -1,10 +1,12 @@
 // Per-slot planner
 //
-// Plan requests wait in a small queue. Pass 1 of a request publishes the
-// windows of all its cells, and each cell then waits in the pass-2 queue
-// for its candidates to be mapped and its contexts committed. A waiting
-// request runs its pass 1 before the next pass 2 starts, unless one of its
-// cells still waits for pass 2, because the per-cell results are kept once.
+// Plan requests wait in a small queue, each with the contexts that were free
+// when it was accepted, and a window takes only a context that is free both
+// then and now. Pass 1 of a request publishes the windows of all its cells,
+// and each cell then waits in the pass-2 queue for its candidates to be
+// mapped and its contexts committed. A waiting request runs its pass 1
+// before the next pass 2 starts, unless one of its cells still waits for
+// pass 2, because the per-cell results are kept once.
 `include "kpd_defs.vh"
 
 module kpd_plan (
@@ -29,6 +31,7 @@ module kpd_plan (
     input wire [4*`KPD_CELLS-1:0] cfg_n_cells,
 
     output wire [`KPD_CELLS-1:0] pass1_busy,
+    output wire [`KPD_CELLS-1:0] plan_busy,
 
     output wire                   m_win_valid,
     input  wire                   m_win_ready,
@@ -58,8 +61,9 @@ module kpd_plan (
     output wire [`KPD_CAUSE_W-1:0] err_event
 );
 
-  localparam REQ_W = `KPD_CELLS * (1 + `KPD_FRAME_W + `KPD_SLOT_W + `KPD_BWP_W);
   localparam CTX_TOTAL = `KPD_CELLS * `KPD_CTX_PER_CELL;
+  localparam FIELDS_W = `KPD_CELLS * (1 + `KPD_FRAME_W + `KPD_SLOT_W + `KPD_BWP_W);
+  localparam REQ_W = FIELDS_W + CTX_TOTAL;
 
   // sequencer states
   localparam S_IDLE = 2'd0;
@@ -88,6 +92,7 @@ module kpd_plan (
   wire                                  req_pop;
   wire    [                  REQ_W-1:0] req_data;
   wire    [             `KPD_CELLS-1:0] req_cells;
+  wire    [              CTX_TOTAL-1:0] req_free;
   wire                                  req_push;
 
   // pass-2 queue
@@ -147,6 +152,7 @@ module kpd_plan (
 
   assign req_push  = plan_req_valid & plan_req_ready;
   assign req_cells = req_data[REQ_W-1-:`KPD_CELLS];
+  assign req_free  = req_data[CTX_TOTAL-1:0];
 
   kpd_fifo #(
       .WIDTH  (REQ_W),
@@ -156,7 +162,7 @@ module kpd_plan (
       .rst_n  (rst_n),
       .s_valid(plan_req_valid),
       .s_ready(plan_req_ready),
-      .s_data ({plan_req_cells, plan_req_frame, plan_req_slot, plan_req_bwp}),
+      .s_data ({plan_req_cells, plan_req_frame, plan_req_slot, plan_req_bwp, ctx_free_reg}),
       .m_valid(req_valid),
       .m_ready(req_pop),
       .m_data (req_data),
@@ -237,6 +243,10 @@ module kpd_plan (
     end
   endgenerate
 
+  // A cell's configuration must not be copied while any of its requests is
+  // queued, in pass 1 or waiting for or in pass 2.
+  assign plan_busy = pass1_busy | p2_pending_reg;
+
   // free contexts
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -285,52 +295,53 @@ module kpd_plan (
   );
 
   kpd_plan_pass1 u_pass1 (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start          (p1_start),
-      .req_cells      (req_cells),
-      .req_frame      (req_data[REQ_W-`KPD_CELLS-1-:`KPD_CELLS*`KPD_FRAME_W]),
-      .req_slot       (req_data[`KPD_CELLS*(`KPD_SLOT_W+`KPD_BWP_W)-1-:`KPD_CELLS*`KPD_SLOT_W]),
-      .req_bwp        (req_data[`KPD_CELLS*`KPD_BWP_W-1:0]),
-      .cell_band      (cfg_cell_band),
-      .ctx_free       (ctx_free_reg),
-      .busy           (p1_busy),
-      .cell_done      (p1_cell_done),
-      .cell_done_id   (p1_cell_done_id),
-      .rd_en          (p1_rd_en),
-      .rd_addr        (p1_rd_addr),
-      .rd_data        (act_rd_data),
-      .div_start      (p1_div_start),
-      .div_size       (p1_div_size),
-      .div_dividend   (p1_div_dividend),
-      .div_divisor    (p1_div_divisor),
-      .div_done       (div_done),
-      .div_quotient   (div_quotient),
-      .div_remainder  (div_remainder),
-      .m_win_valid    (m_win_valid),
-      .m_win_ready    (m_win_ready),
-      .m_win_cell     (m_win_cell),
-      .m_win_ctx      (m_win_ctx),
-      .m_win_slot     (m_win_slot),
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(p1_start),
+      .req_cells(req_cells),
+      .req_frame(req_data[REQ_W-`KPD_CELLS-1-:`KPD_CELLS*`KPD_FRAME_W]),
+      .req_slot(req_data[CTX_TOTAL+`KPD_CELLS*(`KPD_SLOT_W+`KPD_BWP_W)-1-:`KPD_CELLS*`KPD_SLOT_W]),
+      .req_bwp(req_data[CTX_TOTAL+`KPD_CELLS*`KPD_BWP_W-1-:`KPD_CELLS*`KPD_BWP_W]),
+      .req_free(req_free),
+      .cell_band(cfg_cell_band),
+      .ctx_free(ctx_free_reg),
+      .busy(p1_busy),
+      .cell_done(p1_cell_done),
+      .cell_done_id(p1_cell_done_id),
+      .rd_en(p1_rd_en),
+      .rd_addr(p1_rd_addr),
+      .rd_data(act_rd_data),
+      .div_start(p1_div_start),
+      .div_size(p1_div_size),
+      .div_dividend(p1_div_dividend),
+      .div_divisor(p1_div_divisor),
+      .div_done(div_done),
+      .div_quotient(div_quotient),
+      .div_remainder(div_remainder),
+      .m_win_valid(m_win_valid),
+      .m_win_ready(m_win_ready),
+      .m_win_cell(m_win_cell),
+      .m_win_ctx(m_win_ctx),
+      .m_win_slot(m_win_slot),
       .m_win_first_sym(m_win_first_sym),
-      .m_win_last_sym (m_win_last_sym),
-      .snap_wr_en     (snap_wr_en),
-      .snap_wr_addr   (snap_wr_addr),
-      .snap_wr_data   (snap_wr_data),
-      .err_add        (p1_err_add),
-      .cell_slot      (cell_slot),
-      .cell_bwp       (cell_bwp),
-      .cell_mu        (cell_mu),
-      .cell_size_drop (cell_size_drop),
-      .cs_nce         (cs_nce),
-      .cs_dur         (cs_dur),
-      .cs_scr         (cs_scr),
-      .set_css        (set_css),
-      .set_cs         (set_cs),
-      .set_occ        (set_occ),
-      .win_valid      (win_valid),
-      .win_ctx        (win_ctx),
-      .win_first      (win_first)
+      .m_win_last_sym(m_win_last_sym),
+      .snap_wr_en(snap_wr_en),
+      .snap_wr_addr(snap_wr_addr),
+      .snap_wr_data(snap_wr_data),
+      .err_add(p1_err_add),
+      .cell_slot(cell_slot),
+      .cell_bwp(cell_bwp),
+      .cell_mu(cell_mu),
+      .cell_size_drop(cell_size_drop),
+      .cs_nce(cs_nce),
+      .cs_dur(cs_dur),
+      .cs_scr(cs_scr),
+      .set_css(set_css),
+      .set_cs(set_cs),
+      .set_occ(set_occ),
+      .win_valid(win_valid),
+      .win_ctx(win_ctx),
+      .win_first(win_first)
   );
 
   kpd_plan_pass2 u_pass2 (

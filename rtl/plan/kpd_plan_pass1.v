@@ -15,6 +15,7 @@ module kpd_plan_pass1 (
     input  wire [`KPD_CELLS*`KPD_FRAME_W-1:0] req_frame,
     input  wire [ `KPD_CELLS*`KPD_SLOT_W-1:0] req_slot,
     input  wire [  `KPD_CELLS*`KPD_BWP_W-1:0] req_bwp,
+    input  wire [                       31:0] req_free,
     input  wire [           2*`KPD_CELLS-1:0] cell_band,
     input  wire [                       31:0] ctx_free,
     output wire                               busy,
@@ -108,6 +109,7 @@ module kpd_plan_pass1 (
   reg [`KPD_CELLS*`KPD_SLOT_W-1:0] slot_reg;
   reg [`KPD_CELLS*`KPD_BWP_W-1:0] bwp_reg;
   reg [`KPD_CELL_W-1:0] cell_reg;
+  reg [31:0] req_free_reg;
 
   // read pipeline
   reg [5:0] issue_reg;
@@ -333,7 +335,8 @@ module kpd_plan_pass1 (
       .code      (qcl_code)
   );
 
-  // window step
+  // window step, from contexts free both now and at the request's acceptance
+  wire [31:0] ctx_usable = ctx_free & req_free_reg;
   wire [13:0] find_bits;
   wire [13:0] win_mask;
   wire [13:0] wset_occ;
@@ -351,7 +354,7 @@ module kpd_plan_pass1 (
       .set_cs       (set_cs),
       .set_occ      (set_occ),
       .cs_dur       (cs_dur),
-      .ctx_free     (ctx_free),
+      .ctx_free     (ctx_usable),
       .find_bits    (find_bits),
       .win_mask     (win_mask),
       .set_occasions(wset_occ),
@@ -370,6 +373,7 @@ module kpd_plan_pass1 (
       frame_reg <= {(`KPD_CELLS * `KPD_FRAME_W) {1'b0}};
       slot_reg <= {(`KPD_CELLS * `KPD_SLOT_W) {1'b0}};
       bwp_reg <= {(`KPD_CELLS * `KPD_BWP_W) {1'b0}};
+      req_free_reg <= 32'd0;
       cell_reg <= {`KPD_CELL_W{1'b0}};
       issue_reg <= 6'd0;
       tag_reg <= 6'd0;
@@ -466,10 +470,11 @@ module kpd_plan_pass1 (
         S_IDLE: begin
           if (start) begin
             cells_reg <= req_cells;
-            todo_reg  <= req_cells;
+            todo_reg <= req_cells;
             frame_reg <= req_frame;
-            slot_reg  <= req_slot;
-            bwp_reg   <= req_bwp;
+            slot_reg <= req_slot;
+            bwp_reg <= req_bwp;
+            req_free_reg <= req_free;
             state_reg <= S_CELL;
           end
         end

@@ -35,14 +35,14 @@ module kpd_plan_pass2 (
     input wire [             4:0] cfg_n_cap,
     input wire [4*`KPD_CELLS-1:0] cfg_n_cells,
 
-    output reg                        rd_en,
-    output reg  [`KPD_CFG_ADDR_W-1:0] rd_addr,
+    output wire                       rd_en,
+    output wire [`KPD_CFG_ADDR_W-1:0] rd_addr,
     input  wire [               31:0] rd_data,
 
-    output reg         div_start,
-    output reg  [ 1:0] div_size,
-    output reg  [33:0] div_dividend,
-    output reg  [16:0] div_divisor,
+    output wire        div_start,
+    output wire [ 1:0] div_size,
+    output wire [33:0] div_dividend,
+    output wire [16:0] div_divisor,
     input  wire        div_done,
     input  wire [33:0] div_quotient,
     input  wire [16:0] div_remainder,
@@ -70,9 +70,7 @@ module kpd_plan_pass2 (
   localparam S_SIZES = 5'd5;
   localparam S_SET = 5'd6;
   localparam S_SET_RD = 5'd7;
-  localparam S_HASH_RD = 5'd8;
-  localparam S_HASH = 5'd9;
-  localparam S_MODMUL = 5'd10;
+  localparam S_HASH = 5'd8;
   localparam S_OCC = 5'd11;
   localparam S_AL = 5'd12;
   localparam S_CAND_Q = 5'd13;
@@ -88,17 +86,7 @@ module kpd_plan_pass2 (
   localparam S_DROP = 5'd23;
   localparam S_COMMIT = 5'd24;
 
-  // hash steps
-  localparam H_AMOD = 3'd0;
-  localparam H_YMOD = 3'd1;
-  localparam H_BIT = 3'd2;
-  localparam H_SQUARE = 3'd3;
-  localparam H_TIMES_A = 3'd4;
-  localparam H_FINAL = 3'd5;
-  localparam H_END = 3'd6;
-
   localparam DIV_SIZE_18 = 2'd1;
-  localparam DIV_SIZE_34 = 2'd3;
   localparam DATA_W = 83;
   localparam MAP_WORDS = 4'd9;
 
@@ -106,13 +94,35 @@ module kpd_plan_pass2 (
   reg [`KPD_CELL_W-1:0] cell_reg;
   reg [1:0] mu_index_reg;
   reg div_wait_reg;
-  reg [2:0] step_reg;
+
+  // own reads and divisions, merged with those of the hash
+  reg own_rd_en_reg;
+  reg [`KPD_CFG_ADDR_W-1:0] own_rd_addr_reg;
+  reg own_div_start_reg;
+  reg [1:0] own_div_size_reg;
+  reg [33:0] own_div_dividend_reg;
+  reg [16:0] own_div_divisor_reg;
+
+  // hash seeds of the cell's CORESETs
+  reg hash_start_reg;
+  wire hash_busy;
+  wire hash_done;
+  wire [16:0] hash_y;
+  wire hash_rd_en;
+  wire [`KPD_CFG_ADDR_W-1:0] hash_rd_addr;
+  wire hash_div_start;
+  wire [1:0] hash_div_size;
+  wire [33:0] hash_div_dividend;
+  wire [16:0] hash_div_divisor;
+  reg [3*17-1:0] y_reg;
+  reg [2:0] y_valid_reg;
 
   // limits
   reg [5:0] m_limit_reg;
   reg [7:0] c_limit_reg;
   reg [10:0] cap_m_reg;
   reg [12:0] cap_c_reg;
+  reg [3:0] n_cells_mu_reg;
   reg [16:0] prod_m_reg;
   reg [16:0] prod_c_reg;
   reg [5:0] cell_sum_reg;
@@ -130,7 +140,7 @@ module kpd_plan_pass2 (
   reg [1:0] q1_tag_reg;
   reg rsp_valid_reg;
   reg [1:0] rsp_tag_reg;
-  reg [31:0] rsp_data_reg;
+  reg [29:0] rsp_data_reg;
 
   // set and occasion
   reg [4:0] visit_reg;
@@ -139,28 +149,14 @@ module kpd_plan_pass2 (
   reg [7:0] set_rnti_reg;
   reg [13:0] occ_rem_reg;
   reg [3:0] sym_reg;
+  reg [7:0] occ_nce_reg;
+  reg [16:0] occ_y_reg;
   reg [1:0] win_reg;
   reg [2:0] al_reg;
   reg [3:0] cand_m_reg;
   reg [16:0] q_reg;
   reg [7:0] cce_reg;
   reg [1:0] size_reg;
-
-  // hash
-  reg [2:0] hash_step_reg;
-  reg [2:0] hash_bit_reg;
-  reg hash_started_reg;
-  reg [15:0] hash_mult_reg;
-  reg [15:0] hash_seed_reg;
-  reg [16:0] hash_mod_reg;
-  reg [16:0] hash_a_reg;
-  reg [16:0] hash_y0_reg;
-  reg [16:0] hash_p_reg;
-  reg [3*17-1:0] y_reg;
-  reg [2:0] y_valid_reg;
-  reg [16:0] mul_x_reg;
-  reg [16:0] mul_y_reg;
-  wire [33:0] mul_product;
 
   // counts and checkpoint
   reg [6:0] dec_count_reg;
@@ -278,13 +274,6 @@ module kpd_plan_pass2 (
       .rdata(map_rdata)
   );
 
-  kpd_plan_modmul u_modmul (
-      .clk    (clk),
-      .x      (mul_x_reg),
-      .y      (mul_y_reg),
-      .product(mul_product)
-  );
-
   // cell and set fields
   wire [3:0] visit_set;
   wire [13:0] visit_occ;
@@ -334,52 +323,58 @@ module kpd_plan_pass2 (
       .sym_win       (sym_win)
   );
 
-  // The numerology index is registered at the start, so the select of the
-  // cell's numerology is not in front of the limit products of S_LIM_B.
-  wire [ 1:0] mu_index = (cell_mu[start_cell*3+:3] > 3'd3) ? 2'd3 : cell_mu[start_cell*3+:2];
-  wire [ 5:0] m_max = cfg_m_max[mu_index_reg*6+:6];
-  wire [ 7:0] c_max = cfg_c_max[mu_index_reg*8+:8];
-  wire [ 3:0] n_cells_mu = cfg_n_cells[mu_index_reg*4+:4];
-  // The input count only selects one of the multiples of cap_c_reg, so the
-  // configuration port is not in front of a multiplier.
-  reg  [16:0] cap_c_times_cells;
-
-  always @(*) begin
-    case (n_cells_mu)
-      4'd0: cap_c_times_cells = 17'd0;
-      4'd1: cap_c_times_cells = {4'd0, cap_c_reg};
-      4'd2: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd2;
-      4'd3: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd3;
-      4'd4: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd4;
-      4'd5: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd5;
-      4'd6: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd6;
-      4'd7: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd7;
-      4'd8: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd8;
-      4'd9: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd9;
-      4'd10: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd10;
-      4'd11: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd11;
-      4'd12: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd12;
-      4'd13: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd13;
-      4'd14: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd14;
-      default: cap_c_times_cells = {4'd0, cap_c_reg} * 17'd15;
-    endcase
-  end
+  // The numerology index is registered at the start, and the cell count of
+  // that numerology in S_LIM_A, so neither the select nor the configuration
+  // port is in front of the limit products of S_LIM_B.
+  wire [1:0] mu_index = (cell_mu[start_cell*3+:3] > 3'd3) ? 2'd3 : cell_mu[start_cell*3+:2];
+  wire [5:0] m_max = cfg_m_max[mu_index_reg*6+:6];
+  wire [7:0] c_max = cfg_c_max[mu_index_reg*8+:8];
+  wire [3:0] n_cells_mu = cfg_n_cells[mu_index_reg*4+:4];
 
   wire [1:0] bwp = cell_bwp[cell_reg*2+:2];
   wire [6:0] slot = cell_slot[cell_reg*7+:7];
   wire [7:0] set_base = 8'h68 + {2'd0, bwp, 4'd0} + {3'd0, bwp, 3'd0} + {4'd0, bwp, 2'd0} +
       {5'd0, bwp, 1'b0};
   wire [7:0] cs_base = 8'h20 + {3'd0, bwp, 3'd0} + {3'd0, bwp, 3'd0} + {5'd0, bwp, 1'b0};
+  wire [7:0] hash_word = cs_base + {5'd0, coreset, 1'b0} + {5'd0, coreset, 1'b0} +
+      {5'd0, coreset, 1'b0} + 8'd4;
   wire [8:0] al_size = 9'd1 << al_reg;
   wire [15:0] al_ones = 16'hffff >> (5'd16 - al_size[4:0]);
   wire [7:0] cce_next = div_remainder[7:0] << al_reg;
   wire [7:0] exponent = {1'b0, slot} + 8'd1;
-  wire [7:0] nce_at_al = nce >> al_reg;
+  wire [7:0] nce_at_al = occ_nce_reg >> al_reg;
   wire [8:0] size_k = ((size_a_reg[size_reg] < 8'd12) ? 9'd12 : {1'b0, size_a_reg[size_reg]}) +
       9'd24;
   wire [11:0] e_bits = 12'd108 << al_reg;
   wire [7:0] size_rnti = set_rnti_reg & size_rnti_reg[size_reg];
   wire [3:0] last_sym = sym_reg + {2'd0, duration} - 4'd1;
+
+  kpd_plan_hash u_hash (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (hash_start_reg),
+      .word_addr    ({cell_reg, hash_word}),
+      .exponent     (exponent),
+      .busy         (hash_busy),
+      .done         (hash_done),
+      .y            (hash_y),
+      .rd_en        (hash_rd_en),
+      .rd_addr      (hash_rd_addr),
+      .rd_data      (rd_data),
+      .div_start    (hash_div_start),
+      .div_size     (hash_div_size),
+      .div_dividend (hash_div_dividend),
+      .div_divisor  (hash_div_divisor),
+      .div_done     (div_done),
+      .div_remainder(div_remainder)
+  );
+
+  assign rd_en        = own_rd_en_reg | hash_rd_en;
+  assign rd_addr      = hash_rd_en ? hash_rd_addr : own_rd_addr_reg;
+  assign div_start    = own_div_start_reg | hash_div_start;
+  assign div_size     = hash_busy ? hash_div_size : own_div_size_reg;
+  assign div_dividend = hash_busy ? hash_div_dividend : own_div_dividend_reg;
+  assign div_divisor  = hash_busy ? hash_div_divisor : own_div_divisor_reg;
 
   wire [2:0] ctx = cell_win_ctx[win_reg*3+:3];
   wire [6:0] c_count = c_count_reg[win_reg*7+:7];
@@ -422,11 +417,18 @@ module kpd_plan_pass2 (
       state_reg <= S_IDLE;
       cell_reg <= {`KPD_CELL_W{1'b0}};
       div_wait_reg <= 1'b0;
-      step_reg <= 3'd0;
+      own_rd_en_reg <= 1'b0;
+      own_rd_addr_reg <= {`KPD_CFG_ADDR_W{1'b0}};
+      own_div_start_reg <= 1'b0;
+      own_div_size_reg <= DIV_SIZE_18;
+      own_div_dividend_reg <= 34'd0;
+      own_div_divisor_reg <= 17'd0;
+      hash_start_reg <= 1'b0;
       m_limit_reg <= 6'd0;
       c_limit_reg <= 8'd0;
       cap_m_reg <= 11'd0;
       cap_c_reg <= 13'd0;
+      n_cells_mu_reg <= 4'd0;
       prod_m_reg <= 17'd0;
       prod_c_reg <= 17'd0;
       cell_sum_reg <= 6'd0;
@@ -438,38 +440,23 @@ module kpd_plan_pass2 (
       q1_tag_reg <= 2'd0;
       rsp_valid_reg <= 1'b0;
       rsp_tag_reg <= 2'd0;
-      rsp_data_reg <= 32'd0;
-      rd_en <= 1'b0;
-      rd_addr <= {`KPD_CFG_ADDR_W{1'b0}};
-      div_start <= 1'b0;
-      div_size <= DIV_SIZE_18;
-      div_dividend <= 34'd0;
-      div_divisor <= 17'd0;
+      rsp_data_reg <= 30'd0;
       visit_reg <= 5'd0;
       set_mask_reg <= 4'd0;
       cand_reg <= 20'd0;
       set_rnti_reg <= 8'd0;
       occ_rem_reg <= 14'd0;
       sym_reg <= 4'd0;
+      occ_nce_reg <= 8'd0;
+      occ_y_reg <= 17'd0;
       win_reg <= 2'd0;
       al_reg <= 3'd0;
       cand_m_reg <= 4'd0;
       q_reg <= 17'd0;
       cce_reg <= 8'd0;
       size_reg <= 2'd0;
-      hash_step_reg <= H_AMOD;
-      hash_bit_reg <= 3'd7;
-      hash_started_reg <= 1'b0;
-      hash_mult_reg <= 16'd0;
-      hash_seed_reg <= 16'd0;
-      hash_mod_reg <= 17'd0;
-      hash_a_reg <= 17'd0;
-      hash_y0_reg <= 17'd0;
-      hash_p_reg <= 17'd0;
       y_reg <= 51'd0;
       y_valid_reg <= 3'd0;
-      mul_x_reg <= 17'd0;
-      mul_y_reg <= 17'd0;
       mu_index_reg <= 2'd0;
       dec_count_reg <= 7'd0;
       cce_count_reg <= 9'd0;
@@ -515,8 +502,9 @@ module kpd_plan_pass2 (
       desc_wr_data <= {`KPD_DESC_W{1'b0}};
       err_add <= {(2 * `KPD_CAUSE_W) {1'b0}};
     end else begin
-      rd_en <= 1'b0;
-      div_start <= 1'b0;
+      own_rd_en_reg <= 1'b0;
+      own_div_start_reg <= 1'b0;
+      hash_start_reg <= 1'b0;
       cam_clear_reg <= 1'b0;
       cam_lookup_reg <= 1'b0;
       cam_insert_reg <= 1'b0;
@@ -528,11 +516,11 @@ module kpd_plan_pass2 (
       err_add <= {(2 * `KPD_CAUSE_W) {1'b0}};
 
       // read pipeline, data one cycle after the enable
-      q1_valid_reg <= rd_en;
+      q1_valid_reg <= own_rd_en_reg;
       q1_tag_reg <= tag_reg;
       rsp_valid_reg <= q1_valid_reg;
       rsp_tag_reg <= q1_tag_reg;
-      rsp_data_reg <= rd_data;
+      rsp_data_reg <= rd_data[29:0];
 
       case (state_reg)
         S_IDLE: begin
@@ -555,6 +543,7 @@ module kpd_plan_pass2 (
         S_LIM_A: begin
           cap_m_reg <= cfg_n_cap * m_max;
           cap_c_reg <= cfg_n_cap * c_max;
+          n_cells_mu_reg <= n_cells_mu;
           cell_sum_reg <= {2'd0, cfg_n_cells[3:0]} + {2'd0, cfg_n_cells[7:4]} +
               {2'd0, cfg_n_cells[11:8]} + {2'd0, cfg_n_cells[15:12]};
           m_limit_reg <= m_max;
@@ -563,8 +552,8 @@ module kpd_plan_pass2 (
         end
 
         S_LIM_B: begin
-          prod_m_reg <= {6'd0, cap_m_reg} * {13'd0, n_cells_mu};
-          prod_c_reg <= cap_c_times_cells;
+          prod_m_reg <= {6'd0, cap_m_reg} * {13'd0, n_cells_mu_reg};
+          prod_c_reg <= {4'd0, cap_c_reg} * {13'd0, n_cells_mu_reg};
           if (cell_sum_reg > {1'b0, cfg_n_cap}) state_reg <= S_LIM_M;
           else state_reg <= S_SIZES;
           issue_reg <= 3'd0;
@@ -572,10 +561,10 @@ module kpd_plan_pass2 (
 
         S_LIM_M: begin
           if (!div_wait_reg) begin
-            div_start <= 1'b1;
-            div_size <= DIV_SIZE_18;
-            div_dividend <= {17'd0, prod_m_reg};
-            div_divisor <= {11'd0, cell_sum_reg};
+            own_div_start_reg <= 1'b1;
+            own_div_size_reg <= DIV_SIZE_18;
+            own_div_dividend_reg <= {17'd0, prod_m_reg};
+            own_div_divisor_reg <= {11'd0, cell_sum_reg};
             div_wait_reg <= 1'b1;
           end else if (div_done) begin
             div_wait_reg <= 1'b0;
@@ -586,10 +575,10 @@ module kpd_plan_pass2 (
 
         S_LIM_C: begin
           if (!div_wait_reg) begin
-            div_start <= 1'b1;
-            div_size <= DIV_SIZE_18;
-            div_dividend <= {17'd0, prod_c_reg};
-            div_divisor <= {11'd0, cell_sum_reg};
+            own_div_start_reg <= 1'b1;
+            own_div_size_reg <= DIV_SIZE_18;
+            own_div_dividend_reg <= {17'd0, prod_c_reg};
+            own_div_divisor_reg <= {11'd0, cell_sum_reg};
             div_wait_reg <= 1'b1;
           end else if (div_done) begin
             div_wait_reg <= 1'b0;
@@ -601,8 +590,8 @@ module kpd_plan_pass2 (
 
         S_SIZES: begin
           if (issue_reg != 3'd4) begin
-            rd_en <= 1'b1;
-            rd_addr <= {cell_reg, `KPD_CW_SIZE + {5'd0, issue_reg}};
+            own_rd_en_reg <= 1'b1;
+            own_rd_addr_reg <= {cell_reg, `KPD_CW_SIZE + {5'd0, issue_reg}};
             tag_reg <= issue_reg[1:0];
             issue_reg <= issue_reg + 3'd1;
           end
@@ -641,8 +630,8 @@ module kpd_plan_pass2 (
 
         S_SET_RD: begin
           if (issue_reg != 3'd2) begin
-            rd_en <= 1'b1;
-            rd_addr <= {
+            own_rd_en_reg <= 1'b1;
+            own_rd_addr_reg <= {
               cell_reg,
               set_base + {3'd0, visit_set, 1'b0} + {4'd0, visit_set} + {5'd0, issue_reg} + 8'd1
             };
@@ -656,116 +645,22 @@ module kpd_plan_pass2 (
               cand_reg <= rsp_data_reg[19:0];
               set_rnti_reg <= rsp_data_reg[27:20];
               issue_reg <= 3'd0;
-              if (!visit_css && !y_valid) state_reg <= S_HASH_RD;
-              else state_reg <= S_OCC;
+              if (!visit_css && !y_valid) begin
+                hash_start_reg <= 1'b1;
+                state_reg <= S_HASH;
+              end else begin
+                state_reg <= S_OCC;
+              end
             end
           end
         end
 
         // hash seed of the set's CORESET
-        S_HASH_RD: begin
-          if (issue_reg != 3'd2) begin
-            rd_en <= 1'b1;
-            rd_addr <= {
-              cell_reg,
-              cs_base + {5'd0, coreset, 1'b0} + {5'd0, coreset, 1'b0} + {5'd0, coreset, 1'b0} +
-                  {5'd0, issue_reg} + 8'd4
-            };
-            tag_reg <= issue_reg[1:0];
-            issue_reg <= issue_reg + 3'd1;
-          end
-          if (rsp_valid_reg) begin
-            if (rsp_tag_reg == 2'd0) begin
-              hash_mult_reg <= rsp_data_reg[15:0];
-              hash_seed_reg <= rsp_data_reg[31:16];
-            end else begin
-              hash_mod_reg <= rsp_data_reg[16:0];
-              hash_step_reg <= H_AMOD;
-              hash_bit_reg <= 3'd7;
-              hash_started_reg <= 1'b0;
-              state_reg <= S_HASH;
-            end
-          end
-        end
-
         S_HASH: begin
-          if (hash_mod_reg == 17'd0 || hash_step_reg == H_END) begin
-            y_reg[coreset*17+:17] <= (hash_mod_reg == 17'd0) ? 17'd0 : hash_p_reg;
+          if (hash_done) begin
+            y_reg[coreset*17+:17] <= hash_y;
             y_valid_reg[coreset] <= 1'b1;
             state_reg <= S_OCC;
-          end else if (hash_step_reg == H_AMOD || hash_step_reg == H_YMOD) begin
-            if (!div_wait_reg) begin
-              div_start <= 1'b1;
-              div_size <= DIV_SIZE_18;
-              div_dividend <= {18'd0, (hash_step_reg == H_AMOD) ? hash_mult_reg : hash_seed_reg};
-              div_divisor <= hash_mod_reg;
-              div_wait_reg <= 1'b1;
-            end else if (div_done) begin
-              div_wait_reg <= 1'b0;
-              if (hash_step_reg == H_AMOD) begin
-                hash_a_reg <= div_remainder;
-                hash_step_reg <= H_YMOD;
-              end else begin
-                hash_y0_reg   <= div_remainder;
-                hash_step_reg <= H_BIT;
-              end
-            end
-          end else if (hash_step_reg == H_BIT) begin
-            // exponent slot + 1, most significant bit first
-            if (!hash_started_reg) begin
-              if (exponent[hash_bit_reg]) begin
-                hash_started_reg <= 1'b1;
-                hash_p_reg <= hash_a_reg;
-              end
-              if (hash_bit_reg == 3'd0) hash_step_reg <= H_FINAL;
-              else hash_bit_reg <= hash_bit_reg - 3'd1;
-            end else begin
-              mul_x_reg <= hash_p_reg;
-              mul_y_reg <= hash_p_reg;
-              step_reg <= 3'd0;
-              hash_step_reg <= H_SQUARE;
-              state_reg <= S_MODMUL;
-            end
-          end else if (hash_step_reg == H_SQUARE) begin
-            if (exponent[hash_bit_reg]) begin
-              mul_x_reg <= hash_p_reg;
-              mul_y_reg <= hash_a_reg;
-              step_reg <= 3'd0;
-              hash_step_reg <= H_TIMES_A;
-              state_reg <= S_MODMUL;
-            end else begin
-              hash_step_reg <= H_TIMES_A;
-            end
-          end else if (hash_step_reg == H_TIMES_A) begin
-            if (hash_bit_reg == 3'd0) begin
-              hash_step_reg <= H_FINAL;
-            end else begin
-              hash_bit_reg  <= hash_bit_reg - 3'd1;
-              hash_step_reg <= H_BIT;
-            end
-          end else begin
-            mul_x_reg <= hash_p_reg;
-            mul_y_reg <= hash_y0_reg;
-            step_reg <= 3'd0;
-            hash_step_reg <= H_END;
-            state_reg <= S_MODMUL;
-          end
-        end
-
-        // hash_p = mul_x * mul_y mod D, returns to the hash
-        S_MODMUL: begin
-          if (step_reg != 3'd3) begin
-            step_reg <= step_reg + 3'd1;
-          end else if (!div_wait_reg) begin
-            div_start <= 1'b1;
-            div_size <= DIV_SIZE_34;
-            div_dividend <= mul_product;
-            div_divisor <= hash_mod_reg;
-            div_wait_reg <= 1'b1;
-          end else if (div_done) begin
-            div_wait_reg <= 1'b0;
-            hash_p_reg <= div_remainder;
-            state_reg <= S_HASH;
           end
         end
 
@@ -777,6 +672,9 @@ module kpd_plan_pass2 (
             state_reg <= S_SET;
           end else begin
             sym_reg <= lowest14(occ_rem_reg);
+            // registered so the set and CORESET selects stay out of the divider's operands
+            occ_nce_reg <= nce;
+            occ_y_reg <= y_value;
             occ_rem_reg[lowest14(occ_rem_reg)] <= 1'b0;
             al_reg <= 3'd0;
             cand_m_reg <= 4'd0;
@@ -788,7 +686,7 @@ module kpd_plan_pass2 (
           win_reg <= sym_win;
           if (al_reg == 3'd5) begin
             state_reg <= S_OCC;
-          end else if (cand_m_reg == al_count || al_size > {1'b0, nce}) begin
+          end else if (cand_m_reg == al_count || al_size > {1'b0, occ_nce_reg}) begin
             al_reg <= al_reg + 3'd1;
             cand_m_reg <= 4'd0;
           end else begin
@@ -799,10 +697,10 @@ module kpd_plan_pass2 (
         // first CCE: L * ((Y + floor(m N_CCE / (L M))) mod floor(N_CCE / L))
         S_CAND_Q: begin
           if (!div_wait_reg) begin
-            div_start <= 1'b1;
-            div_size <= DIV_SIZE_18;
-            div_dividend <= {22'd0, {4'd0, cand_m_reg} * {4'd0, nce}};
-            div_divisor <= {5'd0, {8'd0, al_count} << al_reg};
+            own_div_start_reg <= 1'b1;
+            own_div_size_reg <= DIV_SIZE_18;
+            own_div_dividend_reg <= {22'd0, {4'd0, cand_m_reg} * {4'd0, occ_nce_reg}};
+            own_div_divisor_reg <= {5'd0, {8'd0, al_count} << al_reg};
             div_wait_reg <= 1'b1;
           end else if (div_done) begin
             div_wait_reg <= 1'b0;
@@ -813,10 +711,10 @@ module kpd_plan_pass2 (
 
         S_CAND_R: begin
           if (!div_wait_reg) begin
-            div_start <= 1'b1;
-            div_size <= DIV_SIZE_18;
-            div_dividend <= {16'd0, {1'b0, y_value} + {1'b0, q_reg}};
-            div_divisor <= {9'd0, nce_at_al};
+            own_div_start_reg <= 1'b1;
+            own_div_size_reg <= DIV_SIZE_18;
+            own_div_dividend_reg <= {16'd0, {1'b0, occ_y_reg} + {1'b0, q_reg}};
+            own_div_divisor_reg <= {9'd0, nce_at_al};
             div_wait_reg <= 1'b1;
           end else if (div_done) begin
             div_wait_reg <= 1'b0;

@@ -70,6 +70,7 @@ module kpd_top (
 
   // windows, commits, releases
   wire [           `KPD_CELLS-1:0] pass1_busy;
+  wire [           `KPD_CELLS-1:0] plan_busy;
   wire                             win_valid;
   wire                             win_ready;
   wire [          `KPD_CELL_W-1:0] win_cell;
@@ -198,6 +199,7 @@ module kpd_top (
       .plan_req_slot   (plan_req_slot),
       .plan_req_bwp    (plan_req_bwp),
       .tick_pending    (tick_pending),
+      .plan_busy       (plan_busy),
       .act_rd_en       (act_rd_en),
       .act_rd_addr     (act_rd_addr),
       .act_rd_data     (act_rd_data),
@@ -234,6 +236,7 @@ module kpd_top (
       .cfg_n_cap        (cfg_n_cap),
       .cfg_n_cells      (cfg_n_cells),
       .pass1_busy       (pass1_busy),
+      .plan_busy        (plan_busy),
       .m_win_valid      (win_valid),
       .m_win_ready      (win_ready),
       .m_win_cell       (win_cell),

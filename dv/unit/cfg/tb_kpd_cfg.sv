@@ -29,6 +29,7 @@ module tb_kpd_cfg;
   wire  [27:0] plan_req_slot;
   wire  [ 7:0] plan_req_bwp;
   wire  [ 3:0] tick_pending;
+  logic [ 3:0] plan_busy;
   logic        act_rd_en;
   logic [ 9:0] act_rd_addr;
   wire  [31:0] act_rd_data;
@@ -71,6 +72,7 @@ module tb_kpd_cfg;
       .plan_req_slot   (plan_req_slot),
       .plan_req_bwp    (plan_req_bwp),
       .tick_pending    (tick_pending),
+      .plan_busy       (plan_busy),
       .act_rd_en       (act_rd_en),
       .act_rd_addr     (act_rd_addr),
       .act_rd_data     (act_rd_data),
@@ -385,6 +387,7 @@ module tb_kpd_cfg;
     dp_busy        = 1'b0;
     act_rd_en      = 1'b0;
     plan_req_ready = 1'b1;
+    plan_busy      = 4'd0;
     idle(3);
     rst_n = 1'b1;
     taken_cells.delete();
@@ -984,6 +987,47 @@ module tb_kpd_cfg;
     finish_test("plan_reads_during_copy");
   endtask
 
+  // a copy waits while the planner holds a request of its cell, others go on
+  task automatic t_copy_waits_for_planner();
+    logic [31:0] old_words[16];
+    longint      blocked_from;
+    reset_dut();
+    wr(16'h0008, 32'h1);
+    wr(16'h0010, 32'h1);
+    wr(16'h0018, 32'h1);
+    // known active words of cell 0 first
+    fill_shadow(0);
+    wr(16'h0020, 32'h1);
+    tick(4'b0001);
+    wait_copy(0, 270);
+    fill_shadow(0);
+    fill_shadow(2);
+    for (int w = 0; w < 16; w++) rd(16'(16'h2000 + 4 * (17 * w)), old_words[w]);
+    plan_busy = 4'b0001;
+    wr(16'h0020, 32'h5);
+    tick(4'b0101);
+    blocked_from = cycle;
+    wait_copy(2, 270);
+    idle(300);
+    rd(16'h000C, value);
+    check(value[4] == 1'b1, "copy of cell 0 ended while the planner held the cell");
+    check(taken_cells.size() == 1, "request offered before the copy of cell 0");
+    for (int w = 0; w < 16; w++) begin
+      rd(16'(16'h2000 + 4 * (17 * w)), value);
+      check(value == old_words[w], $sformatf("active word %0d of cell 0 written during planning", 17 * w));
+    end
+    @(negedge clk);
+    plan_busy = 4'b0000;
+    wait_copy(0, int'(cycle - blocked_from) + 280);
+    for (int w = 0; w < 16; w++) begin
+      rd(16'(16'h2000 + 4 * (17 * w)), value);
+      check(value == sh_model[17 * w], $sformatf("active word %0d of cell 0 not copied", 17 * w));
+    end
+    idle(5);
+    check(taken_cells.size() == 2 && taken_cells[1] == 4'b0101, "a request of cells 0 and 2 expected");
+    finish_test("copy_waits_for_planner");
+  endtask
+
   task automatic t_tick_overrun();
     reset_dut();
     plan_req_ready = 1'b0;
@@ -1162,6 +1206,7 @@ module tb_kpd_cfg;
     slot_num       = 28'd0;
     slot_bwp       = 8'd0;
     plan_req_ready = 1'b1;
+    plan_busy      = 4'd0;
     act_rd_en      = 1'b0;
     act_rd_addr    = 10'd0;
     err_event      = 16'd0;
@@ -1182,6 +1227,7 @@ module tb_kpd_cfg;
     t_copy_at_tick();
     t_commit_race();
     t_plan_reads_during_copy();
+    t_copy_waits_for_planner();
     t_tick_overrun();
     t_grouped_ticks();
     t_disabled_cells();

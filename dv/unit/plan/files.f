@@ -6,6 +6,7 @@ rtl/plan/kpd_plan_window.v
 rtl/plan/kpd_plan_snapshot.v
 rtl/plan/kpd_plan_pass1.v
 rtl/plan/kpd_plan_modmul.v
+rtl/plan/kpd_plan_hash.v
 rtl/plan/kpd_plan_visit.v
 rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan_div.v

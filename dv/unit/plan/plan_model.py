@@ -198,7 +198,7 @@ class Planner:
                                     record.setdefault(s, cs.qcl_id)
                         st["occ"] = kept
 
-    def form_windows(self, p):
+    def form_windows(self, p, accepted_free):
         if not p.valid:
             return
         covered = -1
@@ -225,12 +225,13 @@ class Planner:
                 st["occ"] = keep
             if last < 0:
                 continue
-            if count == 4 or not self.free[p.cell]:
+            usable = self.free[p.cell] & accepted_free[p.cell]
+            if count == 4 or not usable:
                 self.err(E_OCC_OVERFLOW)
                 for st in p.sets:
                     st["occ"] = [f for f in st["occ"] if not w <= f <= w + 2]
                 continue
-            ctx = min(self.free[p.cell])
+            ctx = min(usable)
             self.free[p.cell].discard(ctx)
             count += 1
             snap = list(p.snap)
@@ -238,11 +239,15 @@ class Planner:
             p.windows.append((w, ctx))
             self.windows.append((p.cell, ctx, p.slot, w, last, snap))
 
-    def pass1(self, request):
+    def free_now(self):
+        return [set(f) for f in self.free]
+
+    def pass1(self, request, accepted_free):
+        """accepted_free: the free contexts of every cell when the request was taken."""
         plans = [self.load_cell(c, *request[c]) for c in sorted(request)]
         self.qcl(plans)
         for p in plans:
-            self.form_windows(p)
+            self.form_windows(p, accepted_free)
             self.plans[p.cell] = p
 
     # pass 2
@@ -368,32 +373,34 @@ def descriptor(d):
 
 def run(cfg, regs, requests, burst, release):
     """requests: list of {cell: (frame, slot, bwp)}. Mirrors the planner's order:
-    a queued request runs pass 1 unless one of its cells waits for pass 2."""
+    a queued request runs pass 1 unless one of its cells waits for pass 2.
+    burst 0 sends a request once the previous one is done, 1 sends them all
+    at once and 2 sends one as soon as the previous one has finished pass 1."""
     model = Planner(cfg, regs)
-    released = set()
+
+    def pass2(cell):
+        start = len(model.commits)
+        model.pass2(cell)
+        if release:
+            for c in model.commits[start:]:
+                model.free[c[0]].add(c[1])
+
     if burst:
         queue = list(requests)
+        accepted = [model.free_now() for _ in queue] if burst == 1 else [model.free_now()]
         pending = []
         while queue or pending:
             if queue and not set(queue[0]) & set(pending):
                 req = queue.pop(0)
-                model.pass1(req)
+                model.pass1(req, accepted.pop(0))
                 pending.extend(sorted(req))
+                if burst == 2 and queue:
+                    accepted.append(model.free_now())
             else:
-                cell = pending.pop(0)
-                start = len(model.commits)
-                model.pass2(cell)
-                if release:
-                    for c in model.commits[start:]:
-                        model.free[c[0]].add(c[1])
+                pass2(pending.pop(0))
     else:
         for req in requests:
-            model.pass1(req)
+            model.pass1(req, model.free_now())
             for cell in sorted(req):
-                start = len(model.commits)
-                model.pass2(cell)
-                if release:
-                    for c in model.commits[start:]:
-                        model.free[c[0]].add(c[1])
-    del released
+                pass2(cell)
     return model

@@ -231,6 +231,52 @@ def case_exhaust():
     return cfg, plan_model.Regs(), reqs, False, False
 
 
+def case_context_release():
+    # the second request is taken while the first one's contexts are held
+    cfg = Config()
+    basic_cell(cfg, mu=0)
+    cfg.coreset(0, 0, 0, 0xFF, 1)
+    cfg.sset(0, 0, 0, cs=0, css=1, symbols=0b10001, sizes=2, cand=(0, 0, 2, 1, 0), rnti=0x10)
+    return cfg, plan_model.Regs(), [{0: (3, 4, 0)}, {0: (3, 5, 0)}], 2, 2
+
+
+def case_same_cell_pass2():
+    # requests of cells 0 and 1 taken while the previous ones are in pass 2
+    cfg = Config()
+    for cell in range(2):
+        basic_cell(cfg, cell=cell, mu=1)
+        cfg.coreset(cell, 0, 0, 0xFFF, 2, dmrs=300 + cell)
+        cfg.coreset(cell, 0, 1, 0xFF << 20, 1, mult=1000 + cell, seed=77 + cell)
+        cfg.sset(cell, 0, 0, cs=0, css=1, symbols=1, sizes=2, cand=(0, 0, 2, 1, 0), rnti=0x10)
+        cfg.sset(cell, 0, 1, cs=0, symbols=0b100000001, cand=(4, 4, 2, 1, 0))
+        cfg.sset(cell, 0, 2, cs=1, symbols=0b10000, cand=(2, 2, 1, 0, 0))
+    reqs = [{0: (8, 2, 0), 1: (8, 2, 0)}, {0: (8, 3, 0)}, {0: (8, 4, 0), 1: (8, 4, 0)}]
+    return cfg, plan_model.Regs(), reqs, 2, 2
+
+
+def case_ca_limit(cells_at_mu):
+    # CA limits with N_CELLS[mu] of 5 to 15 and a sum above N_CAP
+    cfg, _, reqs, _, _ = case_ca()
+    rng = random.Random(cells_at_mu)
+    n_cells = [rng.randrange(16) for _ in range(4)]
+    n_cells[1] = cells_at_mu
+    regs = plan_model.Regs(primary=1, band=0b01010000, m_max=(44, rng.randrange(8, 64), 22, 20),
+                           c_max=(56, rng.randrange(16, 256), 48, 32),
+                           n_cap=rng.randrange(1, min(sum(n_cells), 32)), n_cells=n_cells)
+    return cfg, regs, reqs, False, True
+
+
+def case_merge_rollback():
+    # the USS set widens both CSS decodes, then overflows M and is undone
+    cfg = Config()
+    basic_cell(cfg, mu=0)
+    cfg.coreset(0, 0, 0, 0xFF, 2, modulus=0)
+    cfg.sset(0, 0, 0, cs=0, css=1, symbols=1, sizes=2, cand=(0, 0, 2, 0, 0), rnti=0x10)
+    cfg.sset(0, 0, 1, cs=0, symbols=1, sizes=2, cand=(0, 0, 2, 2, 1), rnti=0x10)
+    regs = plan_model.Regs(m_max=(3, 36, 22, 20))
+    return cfg, regs, [{0: (6, 1, 0)}], False, True
+
+
 def random_case(seed):
     rng = random.Random(seed)
     cfg = Config()
@@ -299,6 +345,7 @@ def parse_log(path):
     snap, desc = {}, {}
     windows, commits, errors = [], [], [0] * 16
     cycles = None
+    failures = []
     with open(path) as f:
         for line in f:
             part = line.split()
@@ -321,13 +368,17 @@ def parse_log(path):
                 errors[int(part[1])] += 1
             elif part[0] == "T":
                 cycles = int(part[1])
+            elif part[0] == "F":
+                failures.append(line[2:].strip())
             else:
                 raise ValueError("unparsed log line: " + line.strip())
-    return windows, commits, errors, cycles
+    return windows, commits, errors, cycles, failures
 
 
 def compare(model, log):
-    windows, commits, errors, _ = log
+    windows, commits, errors, _, failures = log
+    if failures:
+        return failures[0]
     if len(windows) != len(model.windows):
         return "windows %d, expected %d" % (len(windows), len(model.windows))
     for got, exp in zip(windows, model.windows):
@@ -366,6 +417,10 @@ def main():
     ]
     for seed in range(1, 31):
         cases.append(("random_%d" % seed, lambda seed=seed: random_case(seed)))
+    cases += [("context_released_after_request", case_context_release),
+              ("same_cell_in_pass2", case_same_cell_pass2), ("merge_then_rollback", case_merge_rollback)]
+    for cells_at_mu in range(5, 16):
+        cases.append(("ca_limit_%d" % cells_at_mu, lambda n=cells_at_mu: case_ca_limit(n)))
     passed = failed = 0
     for index, (name, build_case) in enumerate(cases):
         cfg, regs, reqs, burst, release = build_case()
@@ -384,7 +439,8 @@ def main():
                 if why is None and name == "ca_four_cells" and log[3] > 4000:
                     why = "windows of four ticks took %d cycles, target 4000" % log[3]
                 if why is None and sum(len(c[4]) + len(c[5]) for c in model.commits) == 0 \
-                        and name.startswith(("main", "nce", "al16", "css_at", "merge", "uss", "three", "qcl", "cross", "inter", "ca_")):
+                        and name.startswith(("main", "nce", "al16", "css_at", "merge", "uss", "three", "qcl", "cross", "inter", "ca_",
+                                             "context_rel", "same_cell")):
                     why = "case plans no decode"
         except Exception as exc:  # a crash is a failure, never a skip
             why = "%s: %s" % (type(exc).__name__, exc)

@@ -25,6 +25,7 @@ module tb_plan;
   reg [4:0] cfg_n_cap;
   reg [15:0] cfg_n_cells;
   wire [3:0] pass1_busy;
+  wire [3:0] plan_busy;
   wire win_valid;
   reg win_ready;
   wire [1:0] win_cell;
@@ -67,6 +68,7 @@ module tb_plan;
       .cfg_n_cap        (cfg_n_cap),
       .cfg_n_cells      (cfg_n_cells),
       .pass1_busy       (pass1_busy),
+      .plan_busy        (plan_busy),
       .m_win_valid      (win_valid),
       .m_win_ready      (win_ready),
       .m_win_cell       (win_cell),
@@ -139,12 +141,38 @@ module tb_plan;
     end
   end
 
+  // The planner must show a cell busy from the cycle after its request is
+  // taken until its last read and commit, so a copy never changes its bank.
+  reg [3:0] taken_cells;
+  integer busy_errors = 0;
+
+  always @(posedge clk) begin
+    taken_cells <= (plan_req_valid && plan_req_ready) ? plan_req_cells : 4'd0;
+    if (rst_n) begin
+      if ((taken_cells & ~plan_busy) != 4'd0) begin
+        if (busy_errors == 0)
+          $fdisplay(fd_log, "F plan_busy %b low after the request of %b", plan_busy, taken_cells);
+        busy_errors = busy_errors + 1;
+      end
+      if (act_rd_en && !plan_busy[act_rd_addr[9:8]]) begin
+        if (busy_errors == 0)
+          $fdisplay(fd_log, "F read of cell %0d while plan_busy %b", act_rd_addr[9:8], plan_busy);
+        busy_errors = busy_errors + 1;
+      end
+      if (commit_valid && !plan_busy[commit_cell]) begin
+        if (busy_errors == 0)
+          $fdisplay(fd_log, "F commit of cell %0d while plan_busy %b", commit_cell, plan_busy);
+        busy_errors = busy_errors + 1;
+      end
+    end
+  end
+
   // random backpressure and releases
   always @(posedge clk) begin
     win_ready <= ($urandom % 100) < ready_pct;
     commit_ready <= ($urandom % 100) < ready_pct;
     release_valid <= 1'b0;
-    if (release_queue.size() > 0 && ($urandom % 4) == 0) begin
+    if (release_queue.size() > 0 && (release_policy == 2 || ($urandom % 4) == 0)) begin
       release_valid <= 1'b1;
       release_id <= release_queue.pop_front();
     end
@@ -165,6 +193,16 @@ module tb_plan;
           $finish;
         end
       end
+    end
+  endtask
+
+  // next request once every cell of this one has finished pass 1, so it is
+  // taken while they wait for or run pass 2
+  task automatic wait_pass1(input integer r);
+    begin
+      @(posedge clk);
+      while ((pass1_busy & req_cells_mem[r]) != 4'd0) @(posedge clk);
+      repeat (8) @(posedge clk);
     end
   endtask
 
@@ -260,10 +298,14 @@ module tb_plan;
       if (burst == 0) begin
         plan_req_valid <= 1'b0;
         wait_idle();
+      end else if (burst == 2) begin
+        plan_req_valid <= 1'b0;
+        wait_pass1(i);
       end
     end
     plan_req_valid <= 1'b0;
     wait_idle();
+    if (plan_busy != 4'd0) $fdisplay(fd_log, "F plan_busy %b when idle", plan_busy);
     $fdisplay(fd_log, "T %0d", last_win_cycle - req_cycle);
     $fclose(fd_log);
     $finish;
