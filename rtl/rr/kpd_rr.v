@@ -39,6 +39,7 @@ module kpd_rr (
   localparam WORD_W = LANES * CH_W;
   localparam GROUPS = 4;
   localparam GROUP_LLRS = LANES / GROUPS;
+  localparam N_OPTIONS = 5;
   localparam CHUNK_W = GROUP_LLRS * CH_W;
   localparam [CH_W-1:0] LLR_MAX = 8'd127;
   localparam [CH_W-1:0] LLR_MIN = 8'd129;
@@ -54,6 +55,7 @@ module kpd_rr (
 
   integer lane;
   integer group;
+  integer option;
 
   function [4:0] pattern_inverse;
     input [4:0] block;
@@ -79,6 +81,7 @@ module kpd_rr (
 
   // rate-matching parameters and information set
   wire [`KPD_NLOG_W-1:0] nlog;
+  wire [  N_OPTIONS-1:0] n_select;
   wire                   repeat_mode;
   wire                   puncture_mode;
   wire [           10:0] e_len;
@@ -93,6 +96,7 @@ module kpd_rr (
       .k            (s_k),
       .al           (s_al),
       .nlog         (nlog),
+      .n_select     (n_select),
       .repeat_mode  (repeat_mode),
       .puncture_mode(puncture_mode),
       .e_len        (e_len),
@@ -162,41 +166,52 @@ module kpd_rr (
   wire                   pipe_en;
   wire                   rd_issue;
   wire [            4:0] last_beat;
-  wire [            2:0] block_shift;
 
-  assign pipe_en     = ~out_valid_reg | m_ready;
-  assign rd_issue    = (state_reg == R_OUT) & pipe_en;
-  assign block_shift = nlog[2:0] - 3'd5;
-  assign last_beat   = (5'd1 << (nlog - 4'd4)) - 5'd1;
+  assign pipe_en   = ~out_valid_reg | m_ready;
+  assign rd_issue  = (state_reg == R_OUT) & pipe_en;
+  assign last_beat = (5'd1 << (nlog - 4'd4)) - 5'd1;
 
   // codeword position p = 16 beat + 4 group, sub-block p >> shift
-  reg [8:0] pos;
-  reg [4:0] pos_block;
-  reg [9:0] seq_index;
-  reg [6:0] chunk_index;
+  // Chunk and source are formed for every shift (log2 N - 5) and the
+  // registered one-hot n_select picks one last, to keep the code length off
+  // the long path.
+  reg [         8:0] pos;
+  reg [         4:0] pos_block;
+  reg [         9:0] seq_index;
+  reg [         6:0] chunk_index;
+  reg [         6:0] chunk_option;
+  reg [         1:0] src_option;
   reg [GROUPS*7-1:0] chunk_calc;
   reg [GROUPS*2-1:0] src_calc;
 
   always @* begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       pos = {out_beat_reg, group[1:0], 2'b00};
-      case (block_shift)
-        3'd2:    pos_block = pos[6:2];
-        3'd3:    pos_block = pos[7:3];
-        default: pos_block = pos[8:4];
-      endcase
-      seq_index = ({5'd0, pattern_inverse(pos_block)} << block_shift) |
-          ({1'b0, pos} & ((10'd1 << block_shift) - 10'd1));
-      chunk_index = seq_index[8:2];
-      src_calc[group*2+:2] = SRC_STORE;
-      if (repeat_mode) begin
-        chunk_calc[group*7+:7] = chunk_index;
-      end else if (puncture_mode) begin
-        chunk_calc[group*7+:7] = chunk_index - skip_len[8:2];
-        if (seq_index < skip_len) src_calc[group*2+:2] = SRC_ZERO;
-      end else begin
-        chunk_calc[group*7+:7] = chunk_index;
-        if ({1'b0, seq_index} >= e_len) src_calc[group*2+:2] = SRC_MAX;
+      chunk_calc[group*7+:7] = 7'd0;
+      src_calc[group*2+:2] = 2'd0;
+      for (option = 0; option < N_OPTIONS; option = option + 1) begin
+        case (option)
+          2:       pos_block = pos[6:2];
+          3:       pos_block = pos[7:3];
+          default: pos_block = pos[8:4];
+        endcase
+        seq_index = ({5'd0, pattern_inverse(pos_block)} << option) |
+            ({1'b0, pos} & ((10'd1 << option) - 10'd1));
+        chunk_index = seq_index[8:2];
+        src_option = SRC_STORE;
+        if (repeat_mode) begin
+          chunk_option = chunk_index;
+        end else if (puncture_mode) begin
+          chunk_option = chunk_index - skip_len[8:2];
+          if (seq_index < skip_len) src_option = SRC_ZERO;
+        end else begin
+          chunk_option = chunk_index;
+          if ({1'b0, seq_index} >= e_len) src_option = SRC_MAX;
+        end
+        if (n_select[option]) begin
+          chunk_calc[group*7+:7] = chunk_calc[group*7+:7] | chunk_option;
+          src_calc[group*2+:2]   = src_calc[group*2+:2] | src_option;
+        end
       end
     end
   end

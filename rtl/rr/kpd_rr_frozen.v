@@ -5,6 +5,8 @@
 // the most reliable end, 16 positions a cycle, and keep the first K positions
 // below N that are outside the rate-matching set. The walk always takes all
 // 32 rows, so the information set is complete 37 cycles after the start.
+// Each row is looked up a cycle ahead and already mapped for the chosen N, so
+// the eligibility compare starts from registers alone.
 `include "kpd_defs.vh"
 
 module kpd_rr_frozen (
@@ -14,6 +16,7 @@ module kpd_rr_frozen (
     input  wire [   `KPD_K_W-1:0] k,
     input  wire [            2:0] al,
     output wire [`KPD_NLOG_W-1:0] nlog,
+    output wire [            4:0] n_select,
     output wire                   repeat_mode,
     output wire                   puncture_mode,
     output wire [           10:0] e_len,
@@ -28,6 +31,8 @@ module kpd_rr_frozen (
   localparam ROWS = 32;
   localparam ROW_POS = 16;
   localparam POS_W = 9;
+  localparam N_LOW = 5;
+  localparam N_OPTIONS = 5;
 
   localparam [1:0] W_IDLE = 2'd0;
   localparam [1:0] W_PARAM = 2'd1;
@@ -35,6 +40,7 @@ module kpd_rr_frozen (
   localparam [1:0] W_DRAIN = 2'd3;
 
   integer idx;
+  integer option;
 
   // inverse of the sub-block pattern
   function [4:0] pattern_inverse;
@@ -63,6 +69,16 @@ module kpd_rr_frozen (
     end
   endfunction
 
+  // position in the circular buffer, before rate matching
+  function [9:0] pos_index_of;
+    input [8:0] value;
+    input [2:0] shift;
+    begin
+      pos_index_of = ({5'd0, pattern_inverse(pos_shifted(value, shift))} << shift) |
+          ({1'b0, value} & ((10'd1 << shift) - 10'd1));
+    end
+  endfunction
+
   function [3:0] ceil_log2;
     input [10:0] value;
     integer b;
@@ -80,6 +96,7 @@ module kpd_rr_frozen (
   reg  [         12:0] high_offset_reg;
   reg  [         13:0] low_offset_reg;
   reg  [          3:0] n_reg;
+  reg  [N_OPTIONS-1:0] n_select_reg;
   reg                  repeat_reg;
   reg                  puncture_reg;
   reg  [          9:0] skip_reg;
@@ -118,6 +135,17 @@ module kpd_rr_frozen (
     if (n_min < 4'd5) n_min = 4'd5;
   end
 
+  // one-hot code length, n = 5 to 9
+  wire [N_OPTIONS-1:0] n_onehot;
+
+  genvar n_code;
+  generate
+    for (n_code = 0; n_code < N_OPTIONS; n_code = n_code + 1) begin : g_onehot
+      localparam [3:0] N_LOG = N_LOW + n_code;
+      assign n_onehot[n_code] = (n_min == N_LOG);
+    end
+  endgenerate
+
   // mode and the bounds of the rate-matching set
   wire [10:0] n_value;
   wire [13:0] e_times7;
@@ -154,28 +182,66 @@ module kpd_rr_frozen (
     end
   endgenerate
 
-  // rate-matching set membership of one row
-  wire [ROW_POS*POS_W-1:0] row_pos;
-  wire [              2:0] block_shift;
-  reg  [      ROW_POS-1:0] eligible;
-  reg  [              4:0] pos_block;
-  reg  [              9:0] pos_index;
+  // row lookup one cycle ahead
+  // row_reg also loads row_next, so the lookup registers always hold the row
+  // that row_reg names.
+  reg  [              4:0] row_next;
+  wire [ROW_POS*POS_W-1:0] next_pos;
   reg  [        POS_W-1:0] pos;
-  reg                      in_set;
+  reg  [              9:0] index_pick;
+  reg                      below_pick;
+  reg  [   ROW_POS*10-1:0] next_index;
+  reg  [      ROW_POS-1:0] next_below;
 
-  assign row_pos     = kpd_tab_rel_row(row_reg);
-  assign block_shift = n_reg[2:0] - 3'd5;
+  always @* begin
+    case (state_reg)
+      W_IDLE:  row_next = ROWS[4:0] - 5'd1;
+      W_WALK:  row_next = row_reg - 5'd1;
+      default: row_next = row_reg;
+    endcase
+  end
+
+  assign next_pos = kpd_tab_rel_row(row_next);
 
   always @* begin
     for (idx = 0; idx < ROW_POS; idx = idx + 1) begin
-      pos = row_pos[idx*POS_W+:POS_W];
-      pos_block = pos_shifted(pos, block_shift);
-      pos_index = ({5'd0, pattern_inverse(pos_block)} << block_shift) |
-          ({1'b0, pos} & ((10'd1 << block_shift) - 10'd1));
+      pos        = next_pos[idx*POS_W+:POS_W];
+      index_pick = 10'd0;
+      below_pick = 1'b0;
+      for (option = 0; option < N_OPTIONS; option = option + 1) begin
+        if (n_select_reg[option]) begin
+          index_pick = index_pick | pos_index_of(pos, option[2:0]);
+          below_pick = below_pick | ({2'd0, pos} < (11'd32 << option));
+        end
+      end
+      next_index[idx*10+:10] = index_pick;
+      next_below[idx]        = below_pick;
+    end
+  end
+
+  reg [ROW_POS*POS_W-1:0] row_pos_reg;
+  reg [   ROW_POS*10-1:0] row_index_reg;
+  reg [      ROW_POS-1:0] row_below_reg;
+
+  always @(posedge clk) begin
+    row_pos_reg   <= next_pos;
+    row_index_reg <= next_index;
+    row_below_reg <= next_below;
+  end
+
+  // rate-matching set membership of one row
+  reg [ROW_POS-1:0] eligible;
+  reg [        9:0] pos_index;
+  reg               in_set;
+
+  always @* begin
+    for (idx = 0; idx < ROW_POS; idx = idx + 1) begin
+      pos_index = row_index_reg[idx*10+:10];
       if (repeat_reg) in_set = 1'b0;
-      else if (puncture_reg) in_set = (pos_index < skip_reg) | ({1'b0, pos} < t_reg);
-      else in_set = ({1'b0, pos_index} >= e_reg);
-      eligible[idx] = ({2'd0, pos} < n_value) & ~in_set;
+      else if (puncture_reg) begin
+        in_set = (pos_index < skip_reg) | ({1'b0, row_pos_reg[idx*POS_W+:POS_W]} < t_reg);
+      end else in_set = ({1'b0, pos_index} >= e_reg);
+      eligible[idx] = row_below_reg[idx] & ~in_set;
     end
   end
 
@@ -255,10 +321,11 @@ module kpd_rr_frozen (
           k_reg           <= k;
           e_reg           <= e_value;
           n_reg           <= n_min;
+          n_select_reg    <= n_onehot;
           high_offset_reg <= high_offset;
           low_offset_reg  <= low_offset;
         end
-        row_reg   <= ROWS[4:0] - 5'd1;
+        row_reg   <= row_next;
         drain_reg <= 3'd0;
       end
       W_PARAM: begin
@@ -267,14 +334,14 @@ module kpd_rr_frozen (
         skip_reg     <= n_value[9:0] - e_reg[9:0];
         t_reg        <= t_by_n[n_reg*10+:10];
       end
-      W_WALK:  row_reg <= row_reg - 5'd1;
+      W_WALK:  row_reg <= row_next;
       default: drain_reg <= drain_reg + 3'd1;
     endcase
   end
 
   always @(posedge clk) begin
     elig_reg     <= eligible;
-    elig_pos_reg <= row_pos;
+    elig_pos_reg <= row_pos_reg;
     take_reg     <= elig_valid_reg ? take : {ROW_POS{1'b0}};
     take_pos_reg <= elig_pos_reg;
     if (state_reg == W_IDLE) remaining_reg <= {1'b0, k};
@@ -284,6 +351,7 @@ module kpd_rr_frozen (
   end
 
   assign nlog          = n_reg;
+  assign n_select      = n_select_reg;
   assign repeat_mode   = repeat_reg;
   assign puncture_mode = puncture_reg;
   assign e_len         = e_reg;
