@@ -576,9 +576,14 @@ def build_case(scenario, seed_override=None):
             lines.append(f"gap {as_int(slot_spec.get('repeat_gap', 50))}")
             lines.extend(b for b in beats if b.startswith("beat"))
             repeated[0] += sum(1 for b in beats if b.startswith("beat"))
-        events(slot_spec.get("after", []))
-        if slot_spec.get("drain", 1) is not False:
+        # Counter reads wait for the drain, because pass 2 raises its causes only
+        # when it ends. Without a drain they stay where the scenario puts them.
+        after = slot_spec.get("after", [])
+        drained = slot_spec.get("drain", 1) is not False
+        events([e for e in after if not (drained and e["kind"] == "errors")])
+        if drained:
             lines.append(f"drain {as_int(slot_spec.get('drain', 1))}")
+            events([e for e in after if e["kind"] == "errors"])
     lines.append("end")
     return [x for x in lines if x is not None], checks, expected_count
 
@@ -759,6 +764,8 @@ def make_beats(cell, slot, grid, slot_spec, rng):
     lost = {(as_int(x["symbol"]), as_int(x["prb"])): x.get("how", "omit")
             for x in slot_spec.get("lost_regs", []) if as_int(x.get("cell", 0)) == cell}
     gaps = {as_int(k): as_int(v) for k, v in slot_spec.get("symbol_gaps", {}).items()}
+    # a pause halfway through a symbol keeps its window open for that long
+    pauses = {as_int(k): as_int(v) for k, v in slot_spec.get("symbol_pauses", {}).items()}
     open_symbols = set(as_int(x) for x in slot_spec.get("no_tlast", []))
     skipped = set(as_int(x["symbol"]) for x in slot_spec.get("skip_symbols", []) if as_int(x["cell"]) == cell)
     beats = []
@@ -803,6 +810,9 @@ def make_beats(cell, slot, grid, slot_spec, rng):
             position += count
         if symbol_beats and symbol not in open_symbols:
             symbol_beats[-1][2] = 1
+        if symbol in pauses and len(symbol_beats) > 1:
+            half = len(symbol_beats) // 2
+            symbol_beats.insert(half, ["gap", pauses[symbol], 0])
         beats.extend(symbol_beats)
     return [f"gap {d}" if t == "gap" else f"beat {t:08x} {d:024x} {last}" for t, d, last in beats]
 

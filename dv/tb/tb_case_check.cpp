@@ -9,6 +9,14 @@
 
 namespace {
 
+// Planning takes no time here: every window is published at once and an empty one is cancelled.
+void publish_all(tb::Reference& reference, const std::vector<tb::RefContext*>& contexts) {
+  for (tb::RefContext* context : contexts) {
+    reference.publish(*context);
+    if (context->decodes.empty()) reference.cancel(context->cell, context->context);
+  }
+}
+
 bool check_case(const std::string& path, std::string& why) {
   tb::Case test;
   if (!tb::read_case(path, test, why)) return false;
@@ -44,7 +52,7 @@ bool check_case(const std::string& path, std::string& why) {
           reference.release(context->cell, context->context);
         }
         reference.tick(event.tick_mask, event.frame, event.slot, event.bwp);
-        reference.plan(reference.pending().cells);
+        publish_all(reference, reference.plan(reference.pending().cells));
         break;
       case tb::EventKind::kBeats:
         for (const tb::LlrBeat& beat : event.beats) reference.beat(beat);

@@ -26,11 +26,18 @@ constexpr double kReadyLowLimit = 100000;
 constexpr uint64_t kMaxErrors = 8;
 constexpr uint64_t kDecoderLimit = 640;  // customer's limit at N = 512, K = 164
 
+// Deadlock bound for a beat that waits on buffers: the plan target, then every decode
+// still owed at the start of the wait, each at gather (E / 16 <= 108 beats), rate
+// recovery (40), decoder (640) and CRC check (200), rounded up.
+constexpr uint64_t kPlanTarget = 4000;
+constexpr uint64_t kDecodeBudget = 1000;
+
 struct Options {
   std::vector<std::string> cases;
   uint64_t seed = 1;
   bool perf = false;
   bool verbose = false;
+  bool trace_beats = false;
   std::string coverage;
 };
 
@@ -70,6 +77,9 @@ class Bench {
   // monitors
   void on_plan_request();
   void on_window();
+  void on_cancel();
+  bool planner_idle();
+  uint64_t work_bound();
   void on_snapshot_write();
   void on_commit();
   void on_job();
@@ -117,8 +127,14 @@ class Bench {
   uint64_t ready_low_ = 0;
   uint64_t ready_low_max_ = 0;
   uint64_t ready_low_limit_ = 0;
+  bool ready_low_work_ = false;
+  uint64_t ready_low_bound_ = 0;
+  uint64_t ready_low_max_bound_ = 0;
   std::array<uint64_t, 4> tick_cycle_{};
+  std::array<bool, 4> tick_idle_{};
   uint64_t plan_latency_max_ = 0;
+  int plan_timed_ = 0;
+  int plan_untimed_ = 0;
   int early_eligible_ = 0;
   std::array<int, 3> cancel_categories_{};  // cancelled before, during and after the window's input
 
@@ -155,6 +171,7 @@ Bench::Bench(const tb::Case& test, const Options& options)
   llr_gap_ = test.option("llr_gap", 0.0);
   dci_stall_ = test.option("dci_stall", 0.0);
   ready_low_limit_ = static_cast<uint64_t>(test.option("ready_low_limit", kReadyLowLimit));
+  ready_low_work_ = test.option("ready_low_work", 0) != 0;
 }
 
 Bench::~Bench() {
@@ -344,27 +361,49 @@ void Bench::sample() {
   // tick
   if (t.slot_tick) {
     trace("tick " + std::to_string(t.slot_tick));
+    bool idle = planner_idle();
     reference_.tick(t.slot_tick, tick_event_->frame, tick_event_->slot, tick_event_->bwp);
     for (int c = 0; c < 4; ++c)
-      if ((t.slot_tick >> c) & 1) tick_cycle_[c] = cycle_;
+      if ((t.slot_tick >> c) & 1) {
+        tick_cycle_[c] = cycle_;
+        tick_idle_[c] = idle;
+      }
     tick_event_ = nullptr;
   } else if (tick_event_ != nullptr && tick_delay_ > 0) {
     --tick_delay_;
   }
+
+  // Windows and cancels go first, so a beat in the same cycle sees them.
+  if (t.probe_dp_rst_n && t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
+  if (t.probe_dp_rst_n && t.probe_win_valid && t.probe_win_ready) on_window();
+  if (t.probe_dp_rst_n && t.probe_cancel_valid) on_cancel();
 
   // LLR stream
   if (t.s_axis_llr_tvalid && t.s_axis_llr_tready) {
     progress_ = true;
     if (current_ && current_->kind == tb::EventKind::kBeats && llr_queue_.size() == current_->beats.size())
       trace("first beat of a burst taken");
+    if (options_.trace_beats) {
+      const tb::LlrBeat& beat = llr_queue_.front();
+      trace("beat cell " + std::to_string(beat.cell()) + " slot " + std::to_string(beat.slot()) + " sym " +
+            std::to_string(beat.symbol()) + " prb " + std::to_string(beat.prb()) + (beat.last ? " tlast" : ""));
+    }
     reference_.beat(llr_queue_.front());
     llr_queue_.pop_front();
     llr_valid_ = false;
     ready_low_ = 0;
   } else if (t.s_axis_llr_tvalid && t.rst_n && t.probe_dp_rst_n) {
-    ready_low_max_ = std::max(ready_low_max_, ++ready_low_);
+    if (ready_low_ == 0) ready_low_bound_ = work_bound();
+    ++ready_low_;
+    if (ready_low_ > ready_low_max_) {
+      ready_low_max_ = ready_low_;
+      ready_low_max_bound_ = ready_low_bound_;
+    }
     if (ready_low_ == ready_low_limit_ + 1)
       error("s_axis_llr_tready low for more than " + std::to_string(ready_low_limit_) + " cycles");
+    if (ready_low_work_ && ready_low_ == ready_low_bound_ + 1)
+      error("s_axis_llr_tready low for more than " + std::to_string(ready_low_bound_) +
+            " cycles, the bound from the plan and the decodes owed when the wait began (suspect llrbuf or sched)");
   }
 
   // first cycle after a reset, seen at the LLR port when dp_rst_n rises
@@ -380,8 +419,6 @@ void Bench::sample() {
   if (t.rst_n && dp_active_ && !t.probe_dp_rst_n) clear_in_flight();
   dp_active_ = t.probe_dp_rst_n;
 
-  if (t.probe_dp_rst_n && t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
-  if (t.probe_dp_rst_n && t.probe_win_valid && t.probe_win_ready) on_window();
   if (t.probe_dp_rst_n && t.probe_snap_wr_en) on_snapshot_write();
   if (t.probe_dp_rst_n && t.probe_commit_valid && t.probe_commit_ready) on_commit();
   if (t.probe_dp_rst_n && t.probe_job_valid && t.probe_job_ready) on_job();
@@ -511,6 +548,7 @@ void Bench::on_plan_request() {
           " symbols " + std::to_string(context->first_symbol) + "-" + std::to_string(context->last_symbol) + ", " +
           std::to_string(context->c_count) + "+" + std::to_string(context->s_count) + " decodes");
     context->tick_cycle = tick_cycle_[context->cell];
+    context->idle_planner = tick_idle_[context->cell];
     expected_windows_[context->cell].push_back(context);
   }
 }
@@ -527,7 +565,13 @@ void Bench::on_window() {
   trace("window cell " + std::to_string(cell) + " ctx " + std::to_string(t.probe_win_ctx));
   tb::RefContext* expected = expected_windows_[cell].front();
   expected_windows_[cell].pop_front();
-  plan_latency_max_ = std::max(plan_latency_max_, cycle_ - expected->tick_cycle);
+  reference_.publish(*expected);
+  if (expected->idle_planner) {
+    ++plan_timed_;
+    plan_latency_max_ = std::max(plan_latency_max_, cycle_ - expected->tick_cycle);
+  } else {
+    ++plan_untimed_;
+  }
   if (t.probe_win_ctx != expected->context || t.probe_win_slot != expected->slot ||
       t.probe_win_first_sym != expected->first_symbol || t.probe_win_last_sym != expected->last_symbol) {
     std::ostringstream text;
@@ -536,6 +580,28 @@ void Bench::on_window() {
          << "/" << expected->slot << "/" << expected->first_symbol << "-" << expected->last_symbol << " (suspect plan)";
     error(text.str());
   }
+}
+
+void Bench::on_cancel() {
+  Vtb_top& t = *top_;
+  progress_ = true;
+  trace("cancel cell " + std::to_string(t.probe_cancel_cell) + " ctx " + std::to_string(t.probe_cancel_ctx));
+  reference_.cancel(t.probe_cancel_cell, t.probe_cancel_ctx);
+}
+
+// The planner is idle when no tick waits and every planned window is committed.
+bool Bench::planner_idle() {
+  if (reference_.pending().cells != 0) return false;
+  for (const tb::RefContext* context : reference_.live_contexts())
+    if (!context->committed) return false;
+  return true;
+}
+
+uint64_t Bench::work_bound() {
+  uint64_t owed = 0;
+  for (const tb::RefContext* context : reference_.live_contexts())
+    owed += context->decodes.size() - static_cast<size_t>(context->verdicts);
+  return kPlanTarget + kDecodeBudget * owed;
 }
 
 void Bench::on_snapshot_write() {
@@ -579,6 +645,7 @@ void Bench::on_commit() {
   trace("commit cell " + std::to_string(cell) + " ctx " + std::to_string(ctx) + " " +
         std::to_string(t.probe_commit_c_count) + "+" + std::to_string(t.probe_commit_s_count));
   committed_[cell * 8 + ctx] = context;
+  context->committed = true;
   if (context->decodes.empty()) {
     int category = context->closed ? 2 : context->rows > 0 ? 1 : 0;
     ++cancel_categories_[category];
@@ -923,10 +990,20 @@ bool Bench::run(std::string& why) {
   if (test_.options.count("ready_low_limit"))
     std::printf("  %s: longest tready-low stretch %llu cycles, bound %llu\n", test_.name.c_str(),
                 static_cast<unsigned long long>(ready_low_max_), static_cast<unsigned long long>(ready_low_limit_));
+  if (ready_low_work_)
+    std::printf("  %s: longest tready-low stretch %llu cycles, bound %llu from the decodes owed at its start, "
+                "deadlock bound %llu\n",
+                test_.name.c_str(), static_cast<unsigned long long>(ready_low_max_),
+                static_cast<unsigned long long>(ready_low_max_bound_),
+                static_cast<unsigned long long>(ready_low_limit_));
   if (test_.options.count("plan_limit")) {
+    // The target holds for ticks that find the planner idle, so only their windows are timed.
     uint64_t limit = static_cast<uint64_t>(test_.option("plan_limit", 0));
-    std::printf("  %s: %llu cycles from tick to last window publish, target %llu\n", test_.name.c_str(),
-                static_cast<unsigned long long>(plan_latency_max_), static_cast<unsigned long long>(limit));
+    std::printf("  %s: %llu cycles from tick to last window publish, target %llu (%d windows timed, %d skipped "
+                "because their tick found the planner busy)\n",
+                test_.name.c_str(), static_cast<unsigned long long>(plan_latency_max_),
+                static_cast<unsigned long long>(limit), plan_timed_, plan_untimed_);
+    if (plan_timed_ == 0) error("no window came from a tick that found the planner idle, so the plan time was not measured");
     if (plan_latency_max_ > limit)
       error("windows published " + std::to_string(plan_latency_max_) + " cycles after the tick, target " +
             std::to_string(limit) + " (suspect plan)");
@@ -960,6 +1037,9 @@ int main(int argc, char** argv) {
       options.seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (arg == "--verbose") {
       options.verbose = true;
+    } else if (arg == "--trace-beats") {
+      options.verbose = true;
+      options.trace_beats = true;
     } else if (arg == "--perf") {
       options.perf = true;
     } else if (arg == "--coverage" && i + 1 < argc) {

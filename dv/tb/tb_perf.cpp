@@ -106,6 +106,8 @@ bool model_check(const tb::Case& test, std::string& why) {
         reference.tick(event.tick_mask, event.frame, event.slot, event.bwp);
         std::array<int, 4> windows{};
         for (tb::RefContext* context : reference.plan(reference.pending().cells)) {
+          reference.publish(*context);
+          if (context->decodes.empty()) reference.cancel(context->cell, context->context);
           ++windows[context->cell];
           check_shape(test, *context, errors);
         }
@@ -386,6 +388,13 @@ void Bench::sample() {
     tick_pulse_ = false;
   }
 
+  // windows and cancels first, so a beat in the same cycle sees them
+  if (t.probe_dp_rst_n) {
+    if (t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
+    if (t.probe_win_valid && t.probe_win_ready) on_window();
+    if (t.probe_cancel_valid) reference_.cancel(t.probe_cancel_cell, t.probe_cancel_ctx);
+  }
+
   if (t.s_axis_llr_tvalid && t.s_axis_llr_tready) {
     progress_ = true;
     const tb::LlrBeat& b = current_->beats[beat_index_++];
@@ -400,8 +409,6 @@ void Bench::sample() {
 
   // internal channels carry unknowns while the data path is in reset
   if (t.probe_dp_rst_n) {
-    if (t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
-    if (t.probe_win_valid && t.probe_win_ready) on_window();
     if (t.probe_commit_valid && t.probe_commit_ready) on_commit();
     if (t.probe_job_valid && t.probe_job_ready) on_job();
     if (t.probe_verdict_valid) on_verdict();
@@ -478,6 +485,7 @@ void Bench::on_window() {
   }
   tb::RefContext* expected = expected_windows_[cell].front();
   expected_windows_[cell].pop_front();
+  reference_.publish(*expected);
   if (t.probe_win_ctx != expected->context || t.probe_win_slot != expected->slot ||
       t.probe_win_first_sym != expected->first_symbol || t.probe_win_last_sym != expected->last_symbol)
     error("window of cell " + std::to_string(cell) + " differs from the model's (suspect plan)");

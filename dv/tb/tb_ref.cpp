@@ -17,20 +17,25 @@ void Reference::reset() {
   ctrl_enable_ = false;
   ctrl_dp_reset_ = false;
   commit_ = 0;
+  copy_pending_.fill(false);
   pending_ = kpd::PlanRequest();
   causes_.fill(0);
   cause_counts_.fill(0);
   cause_bits_ = 0;
   contexts_.clear();
   for (auto& assembly : assembly_) assembly = Assembly();
-  for (auto& log : log_) log.clear();
+  for (auto& held : held_) held.clear();
 }
 
+// kpd_cfg is outside DP_RESET, so a scheduled copy still ends in the active bank.
 void Reference::dp_reset() {
+  for (int cell = 0; cell < kpd::kCells; ++cell)
+    if (copy_pending_[cell]) active_[cell] = copy_[cell];
+  copy_pending_.fill(false);
   pending_ = kpd::PlanRequest();
   contexts_.clear();
   for (auto& assembly : assembly_) assembly = Assembly();
-  for (auto& log : log_) log.clear();
+  for (auto& held : held_) held.clear();
 }
 
 void Reference::apb_write(uint32_t address, uint32_t data) {
@@ -70,7 +75,8 @@ void Reference::tick(int mask, const std::array<int, 4>& frame, const std::array
   for (int cell = 0; cell < kpd::kCells; ++cell) {
     if (!((mask >> cell) & 1) || !registers_.cell_enable[cell]) continue;
     if ((commit_ >> cell) & 1) {
-      active_[cell] = shadow_[cell];
+      copy_[cell] = shadow_[cell];
+      copy_pending_[cell] = true;
       commit_ &= ~(1 << cell);
     }
     pending_.cells |= 1 << cell;
@@ -84,7 +90,13 @@ std::vector<RefContext*> Reference::plan(int cells) {
   kpd::PlanRequest request = pending_;
   request.cells = cells & pending_.cells;
   pending_.cells &= ~cells;
+  for (int cell = 0; cell < kpd::kCells; ++cell)
+    if (((request.cells >> cell) & 1) && copy_pending_[cell]) {
+      active_[cell] = copy_[cell];
+      copy_pending_[cell] = false;
+    }
 
+  // free contexts as they stand when the request is taken
   std::array<int, kpd::kCells> busy{};
   for (const auto& context : contexts_)
     if (context->live) busy[context->cell] |= 1 << context->context;
@@ -109,12 +121,52 @@ std::vector<RefContext*> Reference::plan(int cells) {
       context->snapshot = window.snapshot;
       context->buffer = std::make_unique<kpd::LlrBuffer>();
       context->tick_cycle = cycle_;
-      for (const StoredReg& reg : log_[cell]) apply(*context, reg);
       created.push_back(context.get());
       contexts_.push_back(std::move(context));
     }
   }
+
+  // A cell that plans no window ends its hold here.
+  for (int cell = 0; cell < kpd::kCells; ++cell)
+    if ((request.cells >> cell) & 1) release_held(cell);
   return created;
+}
+
+void Reference::publish(RefContext& context) {
+  context.published = true;
+  release_held(context.cell);
+}
+
+void Reference::cancel(int cell, int context) {
+  RefContext* entry = find(cell, context);
+  if (entry != nullptr) entry->cancelled = true;
+}
+
+bool Reference::covered(int cell, int slot, int symbol) {
+  for (const RefContext* context : open_windows(cell))
+    if (context->slot == slot && symbol >= context->first_symbol && symbol <= context->last_symbol) return true;
+  return false;
+}
+
+// The hold lasts while the cell's tick waits for the planner or its pass 1 still publishes.
+bool Reference::holding(int cell) {
+  if ((pending_.cells >> cell) & 1) return true;
+  for (const auto& entry : contexts_)
+    if (entry->live && entry->cell == cell && !entry->published) return true;
+  return false;
+}
+
+// Held beats leave in order: the front one once a published window covers it, or
+// when the hold ends, whatever then becomes of it.
+void Reference::release_held(int cell) {
+  std::deque<LlrBeat>& held = held_[cell];
+  while (!held.empty()) {
+    const LlrBeat& front = held.front();
+    if (holding(cell) && !covered(cell, front.slot(), front.symbol())) break;
+    LlrBeat beat = front;
+    held.pop_front();
+    take(beat);
+  }
 }
 
 void Reference::release(int cell, int context) {
@@ -151,12 +203,18 @@ void Reference::count(int cause, int events) {
   cause_bits_ |= 1 << cause;
 }
 
-// Only the head window of a cell is open. A beat that a later window covers
-// closes the head early, and a closed window takes no more rows.
-void Reference::close_before(int cell, int slot, int symbol) {
+// Published windows of a cell that still take beats, oldest first. The first is the head.
+std::vector<RefContext*> Reference::open_windows(int cell) {
   std::vector<RefContext*> open;
   for (auto& entry : contexts_)
-    if (entry->live && entry->cell == cell && !entry->closed && !entry->decodes.empty()) open.push_back(entry.get());
+    if (entry->live && entry->cell == cell && entry->published && !entry->cancelled && !entry->closed)
+      open.push_back(entry.get());
+  return open;
+}
+
+// A beat that a later published window covers closes the head early, as often as needed.
+void Reference::close_before(int cell, int slot, int symbol) {
+  std::vector<RefContext*> open = open_windows(cell);
   auto covers = [&](const RefContext* context) {
     return context->slot == slot && symbol >= context->first_symbol && symbol <= context->last_symbol;
   };
@@ -173,6 +231,15 @@ void Reference::close_before(int cell, int slot, int symbol) {
 }
 
 void Reference::beat(const LlrBeat& beat) {
+  int cell = beat.cell();
+  if (!held_[cell].empty() || (holding(cell) && !covered(cell, beat.slot(), beat.symbol()))) {
+    held_[cell].push_back(beat);
+    return;
+  }
+  take(beat);
+}
+
+void Reference::take(const LlrBeat& beat) {
   int cell = beat.cell();
   close_before(cell, beat.slot(), beat.symbol());
   Assembly& reg = assembly_[cell];
@@ -221,32 +288,25 @@ void Reference::beat(const LlrBeat& beat) {
   }
 }
 
+// A whole REG or a tlast goes to the head window only, and only if its slot matches
+// and its symbol lies in the window. Anything else is dropped.
 void Reference::store_reg(int cell, const StoredReg& reg) {
-  std::deque<StoredReg>& log = log_[cell];
-  if (!log.empty() && log.back().slot != reg.slot) {
-    int keep = log.back().slot;
-    while (!log.empty() && log.front().slot != keep) log.pop_front();
-  }
-  log.push_back(reg);
-  for (auto& entry : contexts_)
-    if (entry->live && entry->cell == cell) apply(*entry, reg);
-}
-
-void Reference::apply(RefContext& context, const StoredReg& reg) {
-  if (context.closed) return;
-  if (context.slot != reg.slot || reg.symbol < context.first_symbol || reg.symbol > context.last_symbol) return;
+  std::vector<RefContext*> open = open_windows(cell);
+  if (open.empty()) return;
+  RefContext& head = *open.front();
+  if (head.slot != reg.slot || reg.symbol < head.first_symbol || reg.symbol > head.last_symbol) return;
   if (reg.prb < 0) {
-    context.symbols_done = std::max(context.symbols_done, reg.symbol);
-    if (reg.symbol == context.last_symbol) {
-      context.closed = true;
-      context.close_cycle = cycle_;
+    head.symbols_done = std::max(head.symbols_done, reg.symbol);
+    if (reg.symbol == head.last_symbol) {
+      head.closed = true;
+      head.close_cycle = cycle_;
     }
     return;
   }
-  int row = (reg.symbol - context.first_symbol) * kpd::kPrbs + reg.prb;
-  ++context.rows;
-  context.buffer->rows[row] = reg.llrs;
-  context.buffer->written[row] = true;
+  int row = (reg.symbol - head.first_symbol) * kpd::kPrbs + reg.prb;
+  ++head.rows;
+  head.buffer->rows[row] = reg.llrs;
+  head.buffer->written[row] = true;
 }
 
 ModelDecode Reference::run(const RefContext& context, const kpd::Descriptor& descriptor) const {

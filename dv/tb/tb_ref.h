@@ -31,10 +31,14 @@ struct RefContext {
   int issued = 0;
   int verdicts = 0;
   bool live = true;
+  bool published = false;     // window accepted by kpd_llrbuf
+  bool cancelled = false;     // committed with no decodes and cancelled at kpd_llrbuf
   bool closed = false;        // last tlast seen or closed early by a later window
   bool closed_early = false;
   int rows = 0;
   uint64_t tick_cycle = 0;    // cycle of the tick that planned it
+  bool idle_planner = false;  // its tick found no request in the planner
+  bool committed = false;
   uint64_t close_cycle = 0;
 };
 
@@ -61,6 +65,11 @@ class Reference {
 
   // Plans the ticked cells of one request; returns the new contexts in publish order.
   std::vector<RefContext*> plan(int cells);
+
+  // Window and cancel events at kpd_llrbuf. Only published windows that are not
+  // cancelled take beats.
+  void publish(RefContext& context);
+  void cancel(int cell, int context);
 
   // Contexts freed by the design (release channel) or by the reference itself.
   void release(int cell, int context);
@@ -98,8 +107,12 @@ class Reference {
     std::array<int8_t, kpd::kRegLlrs> llrs{};
   };
 
+  std::vector<RefContext*> open_windows(int cell);
+  bool covered(int cell, int slot, int symbol);
+  bool holding(int cell);
+  void release_held(int cell);
+  void take(const LlrBeat& beat);
   void store_reg(int cell, const StoredReg& reg);
-  void apply(RefContext& context, const StoredReg& reg);
   void close_before(int cell, int slot, int symbol);
   void count(int cause, int events);
 
@@ -109,15 +122,18 @@ class Reference {
   bool ctrl_enable_ = false;
   bool ctrl_dp_reset_ = false;
   int commit_ = 0;
+  // Shadow bank of a COMMIT copy that a tick scheduled. It reaches the active bank
+  // when the cell's plan request is taken, after every earlier request of the cell.
+  std::array<bool, kpd::kCells> copy_pending_{};
+  std::array<kpd::CellConfig, kpd::kCells> copy_;
   kpd::PlanRequest pending_;
   std::array<int, kpd::kCells> causes_{};
   std::array<int, kpd::kCauses> cause_counts_{};
   int cause_bits_ = 0;
   uint64_t cycle_ = 0;
   std::array<Assembly, kpd::kCells> assembly_;
-  // Whole REGs and tlasts of each cell's latest slots. The design may take beats
-  // before its window is published, so new contexts replay them.
-  std::array<std::deque<StoredReg>, kpd::kCells> log_;
+  // Beats that kpd_llrbuf took and holds while the cell's tick is pending or in pass 1
+  std::array<std::deque<LlrBeat>, kpd::kCells> held_;
   std::deque<std::unique_ptr<RefContext>> contexts_;
 };
 

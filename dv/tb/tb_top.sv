@@ -61,6 +61,9 @@ module tb_top (
     output logic [                                  31:0] probe_snap_wr_data,
     output logic                                          probe_ctx_release_valid,
     output logic [                    `KPD_CTX_ID_W-1:0] probe_ctx_release_id,
+    output logic                                          probe_cancel_valid,
+    output logic [                      `KPD_CELL_W-1:0] probe_cancel_cell,
+    output logic [                       `KPD_CTX_W-1:0] probe_cancel_ctx,
 
     // gather jobs and verdicts
     output logic                                          probe_job_valid,
@@ -162,6 +165,9 @@ module tb_top (
   assign probe_snap_wr_data      = u_top.snap_wr_data;
   assign probe_ctx_release_valid = u_top.ctx_release_valid;
   assign probe_ctx_release_id    = u_top.ctx_release_id;
+  assign probe_cancel_valid      = u_top.cancel_valid;
+  assign probe_cancel_cell       = u_top.cancel_cell;
+  assign probe_cancel_ctx        = u_top.cancel_ctx;
 
   assign probe_job_valid         = u_top.job_valid;
   assign probe_job_ready         = u_top.job_ready;
