@@ -11,10 +11,13 @@ rtl/plan/kpd_plan_coreset.v
 rtl/plan/kpd_plan_qcl.v
 rtl/plan/kpd_plan_window.v
 rtl/plan/kpd_plan_snapshot.v
+rtl/plan/kpd_plan_load.v
 rtl/plan/kpd_plan_pass1.v
 rtl/plan/kpd_plan_modmul.v
 rtl/plan/kpd_plan_hash.v
 rtl/plan/kpd_plan_visit.v
+rtl/plan/kpd_plan_limits.v
+rtl/plan/kpd_plan_list.v
 rtl/plan/kpd_plan_pass2.v
 rtl/plan/kpd_plan.v
 rtl/llrbuf/kpd_llrbuf_bank.v

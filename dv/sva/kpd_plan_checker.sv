@@ -147,11 +147,11 @@ bind kpd_plan kpd_plan_checker u_checker (
     .m_commit_s_count (m_commit_s_count),
     .ctx_release_valid(ctx_release_valid),
     .ctx_release_id   (ctx_release_id),
-    .dec_count        (u_pass2.dec_count_reg),
-    .cce_count        (u_pass2.cce_count_reg),
-    .m_limit          (u_pass2.m_limit_reg),
-    .c_limit          (u_pass2.c_limit_reg),
+    .dec_count        (u_pass2.u_list.dec_count_reg),
+    .cce_count        (u_pass2.u_list.cce_count_reg),
+    .m_limit          (u_pass2.u_limits.m_limit),
+    .c_limit          (u_pass2.u_limits.c_limit),
     .pass2_busy       (p2_busy),
-    .c_counts         (u_pass2.c_count_reg),
-    .s_counts         (u_pass2.s_count_reg)
+    .c_counts         (u_pass2.u_list.c_count_reg),
+    .s_counts         (u_pass2.u_list.s_count_reg)
 );
