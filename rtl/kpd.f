@@ -38,6 +38,8 @@ rtl/scl/kpd_scl_sort.v
 rtl/scl/kpd_scl_node.v
 rtl/scl/kpd_scl_min.v
 rtl/scl/kpd_scl_slot.v
+rtl/scl/kpd_scl_path.v
+rtl/scl/kpd_scl_llr.v
 rtl/scl/kpd_scl_dec.v
 rtl/scl/kpd_scl.v
 rtl/crc/kpd_crc_path.v

@@ -107,3 +107,60 @@ bind kpd_scl kpd_scl_checker u_kpd_scl_checker (
     .m_seq   (m_seq),
     .m_k     (m_k)
 );
+
+// Node walk checks inside one decoder
+module kpd_scl_dec_checker (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                select_step,
+    input logic [         3:0] split,
+    input logic [         3:0] split_limit,
+    input logic                final_rank,
+    input logic                final_state,
+    input logic [         2:0] node_kind,
+    input logic [`KPD_K_W-1:0] info_count,
+    input logic [`KPD_NLOG_W-1:0] nlog,
+    input logic [`KPD_NMAX-1:0] frozen
+);
+
+  // information leaves of the code in use
+  logic [`KPD_K_W-1:0] info_leaves;
+  always_comb begin
+    info_leaves = '0;
+    for (int leaf = 0; leaf < `KPD_NMAX; leaf++) begin
+      if (leaf < (1 << nlog) && !frozen[leaf]) info_leaves = info_leaves + 1'b1;
+    end
+  end
+
+  a_split_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) select_step |-> split <= split_limit)
+  else $error("node split %0d past its last split %0d", split, split_limit);
+
+  a_node_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(node_kind))
+  else $error("more than one node kind flag set");
+
+  a_final_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) final_rank == final_state)
+  else $error("final ranking flag out of step with the sequencer");
+
+  // every path holds one decision per information leaf when the ranking starts
+  a_info_count :
+  assert property (@(posedge clk) disable iff (!rst_n) final_rank |-> info_count == info_leaves)
+  else $error("decode ended with %0d decisions for %0d information leaves", info_count, info_leaves);
+
+endmodule
+
+bind kpd_scl_dec kpd_scl_dec_checker u_kpd_scl_dec_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .select_step(select_step),
+    .split      (split_reg),
+    .split_limit(split_limit),
+    .final_rank (final_rank_reg),
+    .final_state(state_reg == ST_FRANK),
+    .node_kind  ({node_rate1_reg, node_rep_reg, node_spc_reg}),
+    .info_count (info_count_reg),
+    .nlog       (nlog_reg),
+    .frozen     (frozen)
+);

@@ -38,12 +38,10 @@ module kpd_scl_dec (
   localparam PATHS = `KPD_LIST;
   localparam PATH_W = `KPD_PATH_W;
   localparam LLR_W = `KPD_CH_LLR_W;
-  localparam LLR_MAX = (1 << (LLR_W - 1)) - 1;
   localparam MAG_W = LLR_W - 1;
   localparam WORD_W = LANES * LLR_W;
   localparam LANE_LOG = $clog2(LANES);
   localparam PM_W = `KPD_PM_W;
-  localparam PM_MAX = (1 << PM_W) - 1;
   localparam KMAX = `KPD_KMAX;
   localparam K_W = `KPD_K_W;
   localparam NLOG_W = `KPD_NLOG_W;
@@ -102,7 +100,10 @@ module kpd_scl_dec (
   reg  [                  ACT_W-1:0] active_reg;
   reg  [                    K_W-1:0] info_count_reg;
   reg  [                 PATH_W-1:0] out_rank_reg;
-  reg  [                        2:0] node_kind_reg;
+  reg                                node_rate1_reg;
+  reg                                node_rep_reg;
+  reg                                node_spc_reg;
+  reg                                final_rank_reg;
   reg  [                SPLIT_W-1:0] split_reg;
   reg                                search_on_reg;
   reg  [                        3:0] search_index_reg;
@@ -116,25 +117,22 @@ module kpd_scl_dec (
   reg  [                STAGE_W-1:0] ex_stage_reg;
   reg  [                STAGE_W-1:0] ex_level_reg;
   reg  [                CHUNK_W-1:0] ex_chunk_reg;
-  reg  [           PATHS*WORD_W-1:0] opa_reg;
-  reg  [           PATHS*WORD_W-1:0] opb_reg;
-  reg  [            PATHS*LANES-1:0] opu_reg;
-  reg  [           PATHS*WORD_W-1:0] res_reg;
+  wire [           PATHS*WORD_W-1:0] res;
   reg  [                STAGE_W-1:0] res_level_reg;
   reg                                res_rate0_reg;
   reg                                sum_rate0_reg;
 
   // path state
-  reg  [             PATHS*PM_W-1:0] pm_reg;
-  reg  [PATHS*MEM_STAGES*PATH_W-1:0] ptr_reg;
-  reg  [             PATHS*PS_W-1:0] psum_reg;
-  reg  [             PATHS*KMAX-1:0] bits_reg;
-  reg  [            PATHS*LANES-1:0] x_reg;
-  reg  [            PATHS*LANES-1:0] xflip_reg;
-  reg  [                  PATHS-1:0] parity_reg;
-  reg  [           PATHS*PATH_W-1:0] src_reg;
-  reg  [             CANDS*PM_W-1:0] cand_pm_reg;
-  reg  [           CANDS*COST_W-1:0] cost_reg;
+  wire [             PATHS*PM_W-1:0] path_pm;
+  wire [PATHS*MEM_STAGES*PATH_W-1:0] path_ptr;
+  wire [             PATHS*PS_W-1:0] path_psum;
+  wire [             PATHS*KMAX-1:0] path_bits;
+  wire [            PATHS*LANES-1:0] path_x;
+  wire [            PATHS*LANES-1:0] path_xflip;
+  wire [                  PATHS-1:0] path_parity;
+  wire [           PATHS*PATH_W-1:0] path_src;
+  wire [             CANDS*PM_W-1:0] path_cand_pm;
+  wire [           CANDS*COST_W-1:0] path_cost;
 
   // output register
   reg                                m_valid_reg;
@@ -173,14 +171,16 @@ module kpd_scl_dec (
   wire                               is_rep;
   wire                               is_spc;
   wire [                  LANES-1:0] node_mask;
+  wire [            PATHS*LANES-1:0] slot_flip;
+  wire [           PATHS*COST_W-1:0] slot_cost_even;
+  wire [           PATHS*COST_W-1:0] slot_cost_odd;
+  wire [                SPLIT_W-1:0] next_split;
   wire [                  LANES-1:0] sum_mask;
   wire [                    K_W-1:0] node_info;
   wire [                        4:0] slice_shift;
   wire                               out_load;
+  wire                               final_rank_next;
 
-  wire [MEM_STAGES*PATHS*WORD_W-1:0] stage_lo;
-  wire [MEM_STAGES*PATHS*WORD_W-1:0] stage_hi;
-  wire [           PATHS*WORD_W-1:0] pe_llr;
   wire [            PATHS*CANDS-1:0] select;
   wire [             CANDS*PM_W-1:0] sort_metric;
   wire [                  CANDS-1:0] sort_valid;
@@ -188,10 +188,11 @@ module kpd_scl_dec (
 
   // per-slot statistics
   wire [            PATHS*LANES-1:0] slot_hard;
-  wire [    PATHS*ORDER*INDEX_W-1:0] slot_index;
-  wire [      PATHS*ORDER*MAG_W-1:0] slot_mag;
+  wire [          PATHS*INDEX_W-1:0] slot_index;
+  wire [          2*PATHS*MAG_W-1:0] slot_mag;
   wire [             PATHS*PM_W-1:0] slot_neg;
-  wire [             PATHS*PM_W-1:0] slot_pos;
+  wire [             PATHS*PM_W-1:0] slot_neg_held;
+  wire [             PATHS*PM_W-1:0] slot_pos_held;
 
   assign start = start_valid & (state_reg == ST_IDLE);
   assign start_ready = (state_reg == ST_IDLE);
@@ -244,9 +245,11 @@ module kpd_scl_dec (
   assign prep2_step = (state_reg == ST_PREP2);
   assign rank_step = (state_reg == ST_RANK);
   assign select_step = (state_reg == ST_SEL);
-  assign is_rate1 = (node_kind_reg == KIND_RATE1) | (node_kind_reg == KIND_LEAF);
-  assign is_rep = (node_kind_reg == KIND_REP);
-  assign is_spc = (node_kind_reg == KIND_SPC);
+  assign is_rate1 = node_rate1_reg;
+  assign is_rep = node_rep_reg;
+  assign is_spc = node_spc_reg;
+
+  assign next_split = split_reg + 1'b1;
 
   // last split: min(7, s) - 1 for rate-1, min(8, s - 1) for SPC
   always @* begin
@@ -285,165 +288,31 @@ module kpd_scl_dec (
                      {{(K_W - 1) {1'b0}}, 1'b1};
   assign slice_shift = is_rate1 ? 5'd0 : is_spc ? 5'd1 : ~(5'b11111 << look_level);
 
-  // stage memories, stage t at index t - 1
-  genvar stage;
   genvar path;
-  genvar level;
-  generate
-    for (stage = 1; stage <= MEM_STAGES; stage = stage + 1) begin : g_stage
-      localparam T_LANES = (stage >= LANE_LOG) ? LANES : (1 << stage);
-      localparam T_WORDS = (stage > LANE_LOG) ? (1 << (stage - LANE_LOG)) : 1;
-      localparam T_WORD_W = (stage > LANE_LOG + 1) ? (stage - LANE_LOG) : 1;
-      localparam T_ROW_W = T_LANES * LLR_W;
 
-      wire [PATHS*T_ROW_W-1:0] wr_data;
-      wire [PATHS*PATH_W-1:0] rd_row;
-      wire [PATHS*T_ROW_W-1:0] rd_lo;
-      wire [PATHS*T_ROW_W-1:0] rd_hi;
-      wire [T_WORD_W-1:0] wr_word;
-      wire [T_WORD_W-1:0] rd_word_lo;
-      wire [T_WORD_W-1:0] rd_word_hi;
-
-      if (T_WORDS > 1) begin : g_banked
-        assign wr_word = ex_chunk_reg[T_WORD_W-1:0];
-        assign rd_word_lo = word_lo[T_WORD_W-1:0];
-        assign rd_word_hi = word_hi[T_WORD_W-1:0];
-      end else begin : g_single
-        assign wr_word = 1'b0;
-        assign rd_word_lo = 1'b0;
-        assign rd_word_hi = 1'b0;
-      end
-
-      for (path = 0; path < PATHS; path = path + 1) begin : g_path
-        assign wr_data[path*T_ROW_W+:T_ROW_W] = pe_llr[path*WORD_W+:T_ROW_W];
-        assign rd_row[path*PATH_W+:PATH_W] = ptr_reg[(path*MEM_STAGES+stage-1)*PATH_W+:PATH_W];
-        if (T_ROW_W < WORD_W) begin : g_narrow
-          assign stage_lo[((stage-1)*PATHS+path)*WORD_W+:WORD_W] = {
-            {(WORD_W - T_ROW_W) {1'b0}}, rd_lo[path*T_ROW_W+:T_ROW_W]
-          };
-          assign stage_hi[((stage-1)*PATHS+path)*WORD_W+:WORD_W] = {
-            {(WORD_W - T_ROW_W) {1'b0}}, rd_hi[path*T_ROW_W+:T_ROW_W]
-          };
-        end else begin : g_full
-          assign stage_lo[((stage-1)*PATHS+path)*WORD_W+:WORD_W] = rd_lo[path*T_ROW_W+:T_ROW_W];
-          assign stage_hi[((stage-1)*PATHS+path)*WORD_W+:WORD_W] = rd_hi[path*T_ROW_W+:T_ROW_W];
-        end
-      end
-
-      kpd_scl_mem #(
-          .LANES (T_LANES),
-          .WORDS (T_WORDS),
-          .WORD_W(T_WORD_W)
-      ) u_mem (
-          .clk       (clk),
-          .wr_en     (ex_valid_reg & (ex_stage_reg == stage)),
-          .wr_word   (wr_word),
-          .wr_data   (wr_data),
-          .rd_row    (rd_row),
-          .rd_word_lo(rd_word_lo),
-          .rd_word_hi(rd_word_hi),
-          .rd_lo     (rd_lo),
-          .rd_hi     (rd_hi)
-      );
-    end
-  endgenerate
-
-  // upper half of a narrow source word
-  function [WORD_W-1:0] upper_half;
-    input [WORD_W-1:0] word;
-    input [STAGE_W-1:0] source;
-    begin
-      case (source)
-        4'd1: upper_half = word >> LLR_W;
-        4'd2: upper_half = word >> (2 * LLR_W);
-        4'd3: upper_half = word >> (4 * LLR_W);
-        4'd4: upper_half = word >> (8 * LLR_W);
-        default: upper_half = word >> (16 * LLR_W);
-      endcase
-    end
-  endfunction
-
-  // fetch and execute, one PE row per path
-  generate
-    for (path = 0; path < PATHS; path = path + 1) begin : g_pe
-      localparam [PATH_W-1:0] PATH_ID = path;
-      wire    [      WORD_W-1:0] src_lo;
-      wire    [      WORD_W-1:0] src_hi;
-      wire    [      WORD_W-1:0] fetch_b;
-      reg     [       LANES-1:0] fetch_u;
-      wire    [LEVELS*LANES-1:0] level_u;
-      integer                    psum_level;
-      wire    [      WORD_W-1:0] pe_a;
-      wire    [      WORD_W-1:0] pe_b;
-
-      assign src_lo = src_chan ? chan_lo :
-                      stage_lo[{op_stage_reg[STAGE_W-2:0], PATH_ID}*WORD_W+:WORD_W];
-      assign src_hi = src_chan ? chan_hi :
-                      stage_hi[{op_stage_reg[STAGE_W-2:0], PATH_ID}*WORD_W+:WORD_W];
-      assign fetch_b = wide_op ? src_hi : upper_half(src_lo, src_stage);
-
-      // partial sums of the left sibling, lanes of this chunk
-      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-        localparam BASE = path * PS_W + (1 << level) - 1;
-        localparam SIZE = (level > LANE_LOG) ? LANES : (1 << level);
-        localparam CHUNKS = (level > LANE_LOG) ? (1 << (level - LANE_LOG)) : 1;
-        reg     [SIZE-1:0] chunk_u;
-        integer            chunk;
-
-        always @* begin
-          chunk_u = psum_reg[BASE+:SIZE];
-          for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-            if (op_chunk_reg == chunk[CHUNK_W-1:0]) chunk_u = psum_reg[BASE+chunk*LANES+:SIZE];
-          end
-        end
-
-        if (SIZE < LANES) begin : g_narrow
-          assign level_u[level*LANES+:LANES] = {{(LANES - SIZE) {1'b0}}, chunk_u};
-        end else begin : g_full
-          assign level_u[level*LANES+:LANES] = chunk_u;
-        end
-      end
-
-      always @* begin
-        fetch_u = {LANES{1'b0}};
-        for (psum_level = 0; psum_level < LEVELS; psum_level = psum_level + 1) begin
-          if (op_stage_reg == psum_level[STAGE_W-1:0]) begin
-            fetch_u = level_u[psum_level*LANES+:LANES];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (fetch) begin
-          opa_reg[path*WORD_W+:WORD_W] <= src_lo;
-          opb_reg[path*WORD_W+:WORD_W] <= fetch_b;
-          opu_reg[path*LANES+:LANES]   <= fetch_u;
-        end
-      end
-
-      assign pe_a = ex_fwd_reg ? res_reg[path*WORD_W+:WORD_W] : opa_reg[path*WORD_W+:WORD_W];
-      // a root node passes its channel word through f(a, 127) = a
-      assign pe_b = ex_fwd_reg ? upper_half(
-          res_reg[path*WORD_W+:WORD_W], ex_stage_reg + 1'b1
-      ) : ex_pass_reg ? {LANES{LLR_MAX[LLR_W-1:0]}} : opb_reg[path*WORD_W+:WORD_W];
-
-      kpd_scl_pe #(
-          .LANES(LANES)
-      ) u_pe (
-          .g_mode(ex_g_reg),
-          .s_a   (pe_a),
-          .s_b   (pe_b),
-          .s_u   (opu_reg[path*LANES+:LANES]),
-          .m_llr (pe_llr[path*WORD_W+:WORD_W])
-      );
-
-      always @(posedge clk) begin
-        if (ex_valid_reg) begin
-          res_reg[path*WORD_W+:WORD_W] <= pe_llr[path*WORD_W+:WORD_W];
-        end
-      end
-    end
-  endgenerate
+  // stage memories and PE rows
+  kpd_scl_llr u_llr (
+      .clk      (clk),
+      .fetch    (fetch),
+      .src_chan (src_chan),
+      .wide_op  (wide_op),
+      .op_stage (op_stage_reg),
+      .src_stage(src_stage),
+      .op_chunk (op_chunk_reg),
+      .word_lo  (word_lo[CHUNK_W-1:0]),
+      .word_hi  (word_hi[CHUNK_W-1:0]),
+      .ex_valid (ex_valid_reg),
+      .ex_fwd   (ex_fwd_reg),
+      .ex_g     (ex_g_reg),
+      .ex_pass  (ex_pass_reg),
+      .ex_stage (ex_stage_reg),
+      .ex_chunk (ex_chunk_reg),
+      .s_chan_lo(chan_lo),
+      .s_chan_hi(chan_hi),
+      .s_ptr    (path_ptr),
+      .s_psum   (path_psum),
+      .m_res    (res)
+  );
 
   // node statistics per slot
   generate
@@ -453,17 +322,26 @@ module kpd_scl_dec (
           .ORDER(ORDER)
       ) u_slot (
           .clk          (clk),
-          .s_llr        (res_reg[path*WORD_W+:WORD_W]),
+          .s_llr        (res[path*WORD_W+:WORD_W]),
           .s_node_mask  (node_mask),
           .s_sum_mask   (sum_mask),
+          .search_load  (state_reg == ST_NODE_EX),
           .search_en    (search_on_reg),
-          .search_first (search_step),
           .search_index (search_index_reg),
+          .split        (split_reg),
+          .next_split   (next_split),
+          .is_rep       (is_rep),
+          .is_spc       (is_spc),
           .m_hard       (slot_hard[path*LANES+:LANES]),
-          .m_order_index(slot_index[path*ORDER*INDEX_W+:ORDER*INDEX_W]),
-          .m_order_mag  (slot_mag[path*ORDER*MAG_W+:ORDER*MAG_W]),
+          .m_first_index(slot_index[path*INDEX_W+:INDEX_W]),
+          .m_first_mag  (slot_mag[2*path*MAG_W+:MAG_W]),
+          .m_second_mag (slot_mag[(2*path+1)*MAG_W+:MAG_W]),
+          .m_flip       (slot_flip[path*LANES+:LANES]),
+          .m_cost_even  (slot_cost_even[path*COST_W+:COST_W]),
+          .m_cost_odd   (slot_cost_odd[path*COST_W+:COST_W]),
           .m_neg_sum    (slot_neg[path*PM_W+:PM_W]),
-          .m_pos_sum    (slot_pos[path*PM_W+:PM_W])
+          .m_neg_held   (slot_neg_held[path*PM_W+:PM_W]),
+          .m_pos_held   (slot_pos_held[path*PM_W+:PM_W])
       );
     end
   endgenerate
@@ -471,15 +349,15 @@ module kpd_scl_dec (
   // candidate ranking, shared with the final sort
   generate
     for (path = 0; path < PATHS; path = path + 1) begin : g_sort_in
-      assign sort_metric[2*path*PM_W+:PM_W] = (state_reg == ST_FRANK) ?
-          pm_reg[path*PM_W+:PM_W] : cand_pm_reg[2*path*PM_W+:PM_W];
-      assign sort_metric[(2*path+1)*PM_W+:PM_W] = cand_pm_reg[(2*path+1)*PM_W+:PM_W];
-      assign sort_valid[2*path] = (state_reg == ST_FRANK) | (path < active_reg);
-      assign sort_valid[2*path+1] = (state_reg != ST_FRANK) & (path < active_reg);
+      assign sort_metric[2*path*PM_W+:PM_W] = final_rank_reg ?
+          path_pm[path*PM_W+:PM_W] : path_cand_pm[2*path*PM_W+:PM_W];
+      assign sort_metric[(2*path+1)*PM_W+:PM_W] = path_cand_pm[(2*path+1)*PM_W+:PM_W];
+      assign sort_valid[2*path] = final_rank_reg | (path < active_reg);
+      assign sort_valid[2*path+1] = ~final_rank_reg & (path < active_reg);
     end
   endgenerate
 
-  assign sort_load = rank_step | (state_reg == ST_FRANK);
+  assign sort_load = rank_step | final_rank_reg;
 
   kpd_scl_sort u_sort (
       .clk     (clk),
@@ -490,290 +368,79 @@ module kpd_scl_dec (
       .m_select(select)
   );
 
-  // saturating metric sum
-  function [PM_W-1:0] add_metric;
-    input [PM_W-1:0] metric;
-    input [PM_W-1:0] increment;
-    reg [PM_W:0] sum;
-    begin
-      sum = {1'b0, metric} + {1'b0, increment};
-      add_metric = sum[PM_W] ? PM_MAX[PM_W-1:0] : sum[PM_W-1:0];
-    end
-  endfunction
-
-  function [LANES-1:0] lane_bit;
-    input [INDEX_W-1:0] index;
-    begin
-      lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << index;
-    end
-  endfunction
-
-  // u = x G_32, which is x G_s in the low s lanes when x is zero above them
-  function [LANES-1:0] polar_transform;
-    input [LANES-1:0] x;
-    integer step;
-    integer lane;
-    begin
-      polar_transform = x;
-      for (step = 1; step < LANES; step = step * 2) begin
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if ((lane & step) == 0) begin
-            polar_transform[lane] = polar_transform[lane] ^ polar_transform[lane+step];
-          end
-        end
-      end
-    end
-  endfunction
-
-  // order entries of every slot at the current split and the next
-  wire [ PATHS*LANES-1:0] slot_flip;
-  wire [PATHS*COST_W-1:0] slot_cost_even;
-  wire [PATHS*COST_W-1:0] slot_cost_odd;
-  wire [     SPLIT_W-1:0] next_split;
-
-  assign next_split = split_reg + 1'b1;
-
-  generate
-    for (path = 0; path < PATHS; path = path + 1) begin : g_order
-      reg [INDEX_W-1:0] index_now;
-      reg [MAG_W-1:0] mag_next;
-      wire [INDEX_W-1:0] index_first;
-      wire [MAG_W-1:0] mag_first;
-      integer entry;
-
-      assign index_first = slot_index[path*ORDER*INDEX_W+:INDEX_W];
-      assign mag_first   = slot_mag[path*ORDER*MAG_W+:MAG_W];
-
-      always @* begin
-        index_now = {INDEX_W{1'b0}};
-        mag_next  = {MAG_W{1'b0}};
-        for (entry = 0; entry < ORDER; entry = entry + 1) begin
-          if (split_reg == entry[SPLIT_W-1:0]) begin
-            index_now = slot_index[(path*ORDER+entry)*INDEX_W+:INDEX_W];
-          end
-          if (next_split == entry[SPLIT_W-1:0]) begin
-            mag_next = slot_mag[(path*ORDER+entry)*MAG_W+:MAG_W];
-          end
-        end
-      end
-
-      // flip pattern of this split, and the next split's cost for parity 0 and 1
-      assign slot_flip[path*LANES+:LANES] = is_rep ? node_mask : lane_bit(
-          index_now
-      ) | (is_spc ? lane_bit(
-          index_first
-      ) : {LANES{1'b0}});
-      assign slot_cost_even[path*COST_W+:COST_W] = {1'b0, mag_next} +
-          (is_spc ? {1'b0, mag_first} : {COST_W{1'b0}});
-      assign slot_cost_odd[path*COST_W+:COST_W] = {1'b0, mag_next} - {1'b0, mag_first};
-    end
-  endgenerate
-
   // per path: node preparation, split candidates and survivors
   generate
     for (path = 0; path < PATHS; path = path + 1) begin : g_child
-      wire    [            CANDS-1:0] pick;
-      reg     [             PM_W-1:0] metric;
-      reg     [           COST_W-1:0] cost;
-      reg     [MEM_STAGES*PATH_W-1:0] ptr_copy;
-      reg     [             PS_W-1:0] psum_copy;
-      reg     [             KMAX-1:0] bits_copy;
-      reg     [            LANES-1:0] x_copy;
-      reg                             parity_copy;
-      reg     [           PATH_W-1:0] src_copy;
-      reg     [            LANES-1:0] flip_own;
-      reg     [           COST_W-1:0] even_own;
-      reg     [           COST_W-1:0] odd_own;
-      wire    [             PS_W-1:0] psum_in;
-      wire    [            LANES-1:0] x_in;
-      wire    [             PS_W-1:0] psum_out;
-      wire    [            LANES-1:0] slice;
-      wire    [             KMAX-1:0] slice_wide;
-      wire    [             PM_W-1:0] pm;
-      wire    [            LANES-1:0] x_own;
-      wire    [           PATH_W-1:0] src_own;
-      wire    [          INDEX_W-1:0] first_index;
-      wire    [            MAG_W-1:0] first_mag;
-      wire    [            MAG_W-1:0] second_mag;
-      wire                            parity;
-      wire    [             PM_W-1:0] neg_sum;
-      wire    [             PM_W-1:0] pos_sum;
-      wire                            prefer_one;
-      wire    [           COST_W-1:0] spc_cost;
-      integer                         parent_index;
-      integer                         stage_index;
-      integer                         slot;
-      localparam [PATH_W-1:0] PATH_ID = path;
-
-      assign pick = select[path*CANDS+:CANDS];
-      assign pm = pm_reg[path*PM_W+:PM_W];
-      assign x_own = x_reg[path*LANES+:LANES];
-      assign src_own = src_reg[path*PATH_W+:PATH_W];
-      assign first_index = slot_index[path*ORDER*INDEX_W+:INDEX_W];
-      assign first_mag = slot_mag[path*ORDER*MAG_W+:MAG_W];
-      assign second_mag = slot_mag[(path*ORDER+1)*MAG_W+:MAG_W];
-      assign parity = ^x_own;
-      assign neg_sum = slot_neg[path*PM_W+:PM_W];
-      assign pos_sum = slot_pos[path*PM_W+:PM_W];
-      assign prefer_one = (pos_sum < neg_sum);
-      assign spc_cost = parity_reg[path] ? ({1'b0, second_mag} - {1'b0, first_mag}) :
-                                           ({1'b0, second_mag} + {1'b0, first_mag});
-
-      // flip pattern and costs of the slot this path's node LLRs came from
-      always @* begin
-        flip_own = {LANES{1'b0}};
-        even_own = {COST_W{1'b0}};
-        odd_own  = {COST_W{1'b0}};
-        for (slot = 0; slot < PATHS; slot = slot + 1) begin
-          if (src_own == slot[PATH_W-1:0]) begin
-            flip_own = slot_flip[slot*LANES+:LANES];
-            even_own = slot_cost_even[slot*COST_W+:COST_W];
-            odd_own  = slot_cost_odd[slot*COST_W+:COST_W];
-          end
-        end
-      end
-
-      // survivor of rank path: its parent's state and candidate
-      always @* begin
-        metric = {PM_W{1'b0}};
-        cost = {COST_W{1'b0}};
-        ptr_copy = {(MEM_STAGES * PATH_W) {1'b0}};
-        psum_copy = {PS_W{1'b0}};
-        bits_copy = {KMAX{1'b0}};
-        x_copy = {LANES{1'b0}};
-        parity_copy = 1'b0;
-        src_copy = {PATH_W{1'b0}};
-        for (parent_index = 0; parent_index < PATHS; parent_index = parent_index + 1) begin
-          if (pick[2*parent_index] | pick[2*parent_index+1]) begin
-            ptr_copy  = ptr_copy | ptr_reg[parent_index*MEM_STAGES*PATH_W+:MEM_STAGES*PATH_W];
-            psum_copy = psum_copy | psum_reg[parent_index*PS_W+:PS_W];
-            bits_copy = bits_copy | bits_reg[parent_index*KMAX+:KMAX];
-            src_copy  = src_copy | src_reg[parent_index*PATH_W+:PATH_W];
-          end
-          if (pick[2*parent_index]) begin
-            x_copy = x_copy | x_reg[parent_index*LANES+:LANES];
-            parity_copy = parity_copy | parity_reg[parent_index];
-          end
-          if (pick[2*parent_index+1]) begin
-            x_copy = x_copy | xflip_reg[parent_index*LANES+:LANES];
-            parity_copy = parity_copy | (parity_reg[parent_index] ^ is_spc);
-          end
-        end
-        for (parent_index = 0; parent_index < CANDS; parent_index = parent_index + 1) begin
-          if (pick[parent_index]) begin
-            metric = metric | cand_pm_reg[parent_index*PM_W+:PM_W];
-            cost   = cost | cost_reg[parent_index*COST_W+:COST_W];
-          end
-        end
-      end
-
-      // partial sums: the survivor's node bits, or a rate-0 node's zeros
-      assign psum_in = select_step ? psum_copy : psum_reg[path*PS_W+:PS_W];
-      assign x_in = select_step ? x_copy : {LANES{1'b0}};
-
-      kpd_scl_ps #(
-          .LEVELS(LEVELS),
-          .LANES (LANES)
-      ) u_ps (
-          .s_psum (psum_in),
-          .s_x    (x_in),
-          .s_level(look_level),
-          .s_pos  (pos_reg[LEVELS-1:0]),
-          .m_psum (psum_out)
+      kpd_scl_path #(
+          .PATH_ID(path)
+      ) u_path (
+          .clk          (clk),
+          .start        (start),
+          .search_step  (search_step),
+          .prep_step    (prep_step),
+          .prep2_step   (prep2_step),
+          .rank_step    (rank_step),
+          .select_step  (select_step),
+          .last_split   (last_split),
+          .is_rate1     (is_rate1),
+          .is_rep       (is_rep),
+          .is_spc       (is_spc),
+          .rate0_done   (rate0_done),
+          .sum_rate0    (sum_rate0_reg),
+          .ex_valid     (ex_valid_reg),
+          .ex_stage     (ex_stage_reg),
+          .look_level   (look_level),
+          .pos          (pos_reg[LEVELS-1:0]),
+          .info_count   (info_count_reg),
+          .slice_shift  (slice_shift),
+          .node_mask    (node_mask),
+          .s_pick       (select[path*CANDS+:CANDS]),
+          .s_hard       (slot_hard[path*LANES+:LANES]),
+          .s_first_index(slot_index[path*INDEX_W+:INDEX_W]),
+          .s_first_mag  (slot_mag[2*path*MAG_W+:MAG_W]),
+          .s_second_mag (slot_mag[(2*path+1)*MAG_W+:MAG_W]),
+          .s_neg_sum    (slot_neg[path*PM_W+:PM_W]),
+          .s_neg_held   (slot_neg_held[path*PM_W+:PM_W]),
+          .s_pos_held   (slot_pos_held[path*PM_W+:PM_W]),
+          .s_flip       (slot_flip),
+          .s_cost_even  (slot_cost_even),
+          .s_cost_odd   (slot_cost_odd),
+          .s_ptr        (path_ptr),
+          .s_psum       (path_psum),
+          .s_bits       (path_bits),
+          .s_x          (path_x),
+          .s_xflip      (path_xflip),
+          .s_parity     (path_parity),
+          .s_src        (path_src),
+          .s_cand_pm    (path_cand_pm),
+          .s_cost       (path_cost),
+          .m_pm         (path_pm[path*PM_W+:PM_W]),
+          .m_ptr        (path_ptr[path*MEM_STAGES*PATH_W+:MEM_STAGES*PATH_W]),
+          .m_psum       (path_psum[path*PS_W+:PS_W]),
+          .m_bits       (path_bits[path*KMAX+:KMAX]),
+          .m_x          (path_x[path*LANES+:LANES]),
+          .m_xflip      (path_xflip[path*LANES+:LANES]),
+          .m_parity     (path_parity[path]),
+          .m_src        (path_src[path*PATH_W+:PATH_W]),
+          .m_cand_pm    (path_cand_pm[2*path*PM_W+:2*PM_W]),
+          .m_cost       (path_cost[2*path*COST_W+:2*COST_W])
       );
-
-      // information bits appended after the last split
-      assign slice = polar_transform(x_copy) >> slice_shift;
-      assign slice_wide = {{(KMAX - LANES) {1'b0}}, slice} << info_count_reg;
-
-      always @(posedge clk) begin
-        // node preparation
-        if (search_step) begin
-          x_reg[path*LANES+:LANES] <= slot_hard[path*LANES+:LANES];
-          parity_reg[path] <= 1'b0;
-          src_reg[path*PATH_W+:PATH_W] <= PATH_ID;
-        end else if (prep_step & is_spc) begin
-          x_reg[path*LANES+:LANES] <= parity ? x_own ^ lane_bit(first_index) : x_own;
-          parity_reg[path] <= parity;
-        end else if (prep2_step & is_rep) begin
-          x_reg[path*LANES+:LANES] <= prefer_one ? node_mask : {LANES{1'b0}};
-        end else if (select_step & (|pick)) begin
-          x_reg[path*LANES+:LANES] <= x_copy;
-          parity_reg[path] <= parity_copy;
-          src_reg[path*PATH_W+:PATH_W] <= src_copy;
-        end
-
-        // flipped node bits and next costs of both candidates
-        if (rank_step) begin
-          xflip_reg[path*LANES+:LANES] <= x_own ^ flip_own;
-          cost_reg[2*path*COST_W+:COST_W] <= parity_reg[path] ? odd_own : even_own;
-          cost_reg[(2*path+1)*COST_W+:COST_W] <= (parity_reg[path] ^ is_spc) ? odd_own : even_own;
-        end
-
-        // candidates 2l and 2l + 1
-        if (prep_step & is_rate1) begin
-          cand_pm_reg[2*path*PM_W+:PM_W] <= pm;
-          cand_pm_reg[(2*path+1)*PM_W+:PM_W] <= add_metric(
-              pm, {{(PM_W - MAG_W) {1'b0}}, first_mag}
-          );
-        end else if (prep2_step & is_rep) begin
-          cand_pm_reg[2*path*PM_W+:PM_W] <= add_metric(pm, prefer_one ? pos_sum : neg_sum);
-          cand_pm_reg[(2*path+1)*PM_W+:PM_W] <= add_metric(pm, prefer_one ? neg_sum : pos_sum);
-        end else if (prep2_step) begin
-          cand_pm_reg[2*path*PM_W+:PM_W] <= pm;
-          cand_pm_reg[(2*path+1)*PM_W+:PM_W] <= add_metric(
-              pm, {{(PM_W - COST_W) {1'b0}}, spc_cost}
-          );
-        end else if (select_step & ~last_split) begin
-          cand_pm_reg[2*path*PM_W+:PM_W] <= metric;
-          cand_pm_reg[(2*path+1)*PM_W+:PM_W] <= add_metric(
-              metric, {{(PM_W - COST_W) {1'b0}}, cost}
-          );
-        end
-
-        // path metric
-        if (start) begin
-          pm_reg[path*PM_W+:PM_W] <= {PM_W{1'b0}};
-        end else if (sum_rate0_reg) begin
-          pm_reg[path*PM_W+:PM_W] <= add_metric(pm, neg_sum);
-        end else if (prep_step & is_spc & parity) begin
-          pm_reg[path*PM_W+:PM_W] <= add_metric(pm, {{(PM_W - MAG_W) {1'b0}}, first_mag});
-        end else if (select_step & (|pick)) begin
-          pm_reg[path*PM_W+:PM_W] <= metric;
-        end
-
-        // pointers
-        if (start) begin
-          ptr_reg[path*MEM_STAGES*PATH_W+:MEM_STAGES*PATH_W] <= {MEM_STAGES{PATH_ID}};
-        end else if (select_step & (|pick)) begin
-          ptr_reg[path*MEM_STAGES*PATH_W+:MEM_STAGES*PATH_W] <= ptr_copy;
-        end else if (ex_valid_reg) begin
-          for (stage_index = 1; stage_index <= MEM_STAGES; stage_index = stage_index + 1) begin
-            if (ex_stage_reg == stage_index[STAGE_W-1:0]) begin
-              ptr_reg[(path*MEM_STAGES+stage_index-1)*PATH_W+:PATH_W] <= PATH_ID;
-            end
-          end
-        end
-
-        // partial sums
-        if (rate0_done | (select_step & (|pick))) begin
-          psum_reg[path*PS_W+:PS_W] <= psum_out;
-        end
-
-        // decisions
-        if (start) begin
-          bits_reg[path*KMAX+:KMAX] <= {KMAX{1'b0}};
-        end else if (select_step & (|pick)) begin
-          bits_reg[path*KMAX+:KMAX] <= last_split ? bits_copy | slice_wide : bits_copy;
-        end
-      end
     end
   endgenerate
 
   // sequencer
+  //
+  // The final ranking has its own flag, set as the state enters ST_FRANK,
+  // because the state decode in front of the sort inputs did not meet timing.
+  assign final_rank_next = (state_reg == ST_DRAIN) & ~ex_valid_reg & ~res_rate0_reg & ~sum_rate0_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
+      final_rank_reg <= 1'b0;
+      node_rate1_reg <= 1'b0;
+      node_rep_reg <= 1'b0;
+      node_spc_reg <= 1'b0;
       ex_valid_reg <= 1'b0;
       res_rate0_reg <= 1'b0;
       sum_rate0_reg <= 1'b0;
@@ -782,9 +449,10 @@ module kpd_scl_dec (
       op_pass_reg <= 1'b0;
       out_rank_reg <= {PATH_W{1'b0}};
     end else begin
-      ex_valid_reg  <= issue;
-      res_rate0_reg <= ex_valid_reg & ex_rate0_reg;
-      sum_rate0_reg <= res_rate0_reg;
+      ex_valid_reg   <= issue;
+      final_rank_reg <= final_rank_next;
+      res_rate0_reg  <= ex_valid_reg & ex_rate0_reg;
+      sum_rate0_reg  <= res_rate0_reg;
 
       if (state_reg == ST_NODE_EX) begin
         search_on_reg <= 1'b1;
@@ -832,7 +500,9 @@ module kpd_scl_dec (
               op_fwd_reg <= 1'b0;
             end
           end else begin
-            node_kind_reg <= look_kind;
+            node_rate1_reg <= (look_kind == KIND_RATE1) | (look_kind == KIND_LEAF);
+            node_rep_reg <= (look_kind == KIND_REP);
+            node_spc_reg <= (look_kind == KIND_SPC);
             state_reg <= ST_NODE_EX;
           end
         end
@@ -875,7 +545,7 @@ module kpd_scl_dec (
 
         // rate-0 penalties still in the adders
         ST_DRAIN: begin
-          if (!ex_valid_reg && !res_rate0_reg && !sum_rate0_reg) state_reg <= ST_FRANK;
+          if (final_rank_next) state_reg <= ST_FRANK;
         end
 
         ST_FRANK: begin
@@ -954,8 +624,8 @@ module kpd_scl_dec (
     out_pm   = {PM_W{1'b0}};
     for (out_path = 0; out_path < PATHS; out_path = out_path + 1) begin
       if (out_pick[2*out_path]) begin
-        out_bits = out_bits | bits_reg[out_path*KMAX+:KMAX];
-        out_pm   = out_pm | pm_reg[out_path*PM_W+:PM_W];
+        out_bits = out_bits | path_bits[out_path*KMAX+:KMAX];
+        out_pm   = out_pm | path_pm[out_path*PM_W+:PM_W];
       end
     end
     for (k_index = 0; k_index < KMAX; k_index = k_index + 1) begin
@@ -973,7 +643,7 @@ module kpd_scl_dec (
     end
   end
 
-  assign buf_release = (state_reg == ST_FRANK);
+  assign buf_release = final_rank_reg;
   assign m_valid = m_valid_reg;
   assign m_bits = m_bits_reg;
   assign m_pm = m_pm_reg;

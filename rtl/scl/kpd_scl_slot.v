@@ -1,28 +1,38 @@
-// Node statistics of one path slot: reliability order and LLR sums
+// Node statistics of one path slot: reliability order, split costs and LLR sums
 //
 // While a node is decided, the slot's node LLRs stay in the result register.
 // Each search cycle takes the least reliable remaining lane into the order
 // table, so entry t is p_t from the t-th cycle on. Beside it, two adder trees
 // sum the magnitudes of the negative and of the positive LLRs in two
-// registered steps, for rate-0 penalties and repetition costs.
+// registered steps, for rate-0 penalties, and a third step holds the sums
+// for the repetition costs.
 `include "kpd_defs.vh"
 
 module kpd_scl_slot #(
     parameter LANES = 32,
     parameter ORDER = 9
 ) (
-    input  wire                               clk,
-    input  wire [    LANES*`KPD_CH_LLR_W-1:0] s_llr,
-    input  wire [                  LANES-1:0] s_node_mask,
-    input  wire [                  LANES-1:0] s_sum_mask,
-    input  wire                               search_en,
-    input  wire                               search_first,
-    input  wire [                        3:0] search_index,
-    output wire [                  LANES-1:0] m_hard,
-    output wire [    ORDER*$clog2(LANES)-1:0] m_order_index,
-    output wire [ORDER*(`KPD_CH_LLR_W-1)-1:0] m_order_mag,
-    output wire [              `KPD_PM_W-1:0] m_neg_sum,
-    output wire [              `KPD_PM_W-1:0] m_pos_sum
+    input  wire                           clk,
+    input  wire [LANES*`KPD_CH_LLR_W-1:0] s_llr,
+    input  wire [              LANES-1:0] s_node_mask,
+    input  wire [              LANES-1:0] s_sum_mask,
+    input  wire                           search_load,
+    input  wire                           search_en,
+    input  wire [                    3:0] search_index,
+    input  wire [                    3:0] split,
+    input  wire [                    3:0] next_split,
+    input  wire                           is_rep,
+    input  wire                           is_spc,
+    output wire [              LANES-1:0] m_hard,
+    output wire [      $clog2(LANES)-1:0] m_first_index,
+    output wire [      `KPD_CH_LLR_W-2:0] m_first_mag,
+    output wire [      `KPD_CH_LLR_W-2:0] m_second_mag,
+    output wire [              LANES-1:0] m_flip,
+    output wire [      `KPD_CH_LLR_W-1:0] m_cost_even,
+    output wire [      `KPD_CH_LLR_W-1:0] m_cost_odd,
+    output wire [          `KPD_PM_W-1:0] m_neg_sum,
+    output wire [          `KPD_PM_W-1:0] m_neg_held,
+    output wire [          `KPD_PM_W-1:0] m_pos_held
 );
 
   localparam LLR_W = `KPD_CH_LLR_W;
@@ -32,6 +42,7 @@ module kpd_scl_slot #(
   localparam GROUP_LANES = LANES / GROUPS;
   localparam PART_W = MAG_W + $clog2(GROUP_LANES);
   localparam SUM_W = `KPD_PM_W;
+  localparam COST_W = MAG_W + 1;
 
   wire [LANES*MAG_W-1:0] mag;
   wire [LANES*MAG_W-1:0] neg_mag;
@@ -60,10 +71,12 @@ module kpd_scl_slot #(
   reg  [ORDER*INDEX_W-1:0] order_index_reg;
   reg  [  ORDER*MAG_W-1:0] order_mag_reg;
   wire [        LANES-1:0] search_mask;
+  wire [        LANES-1:0] min_lane;
   wire [      INDEX_W-1:0] min_index;
   wire [        MAG_W-1:0] min_mag;
 
-  assign search_mask = search_first ? s_node_mask : remain_reg;
+  // the node's lanes are loaded a cycle ahead of the first search
+  assign search_mask = remain_reg;
 
   kpd_scl_min #(
       .LANES(LANES),
@@ -71,14 +84,19 @@ module kpd_scl_slot #(
   ) u_min (
       .s_mag  (mag),
       .s_mask (search_mask),
+      .m_lane (min_lane),
       .m_index(min_index),
       .m_mag  (min_mag)
   );
 
   integer entry;
   always @(posedge clk) begin
+    if (search_load) begin
+      remain_reg <= s_node_mask;
+    end else if (search_en) begin
+      remain_reg <= search_mask & ~min_lane;
+    end
     if (search_en) begin
-      remain_reg <= search_mask & ~({{(LANES - 1) {1'b0}}, 1'b1} << min_index);
       for (entry = 0; entry < ORDER; entry = entry + 1) begin
         if (search_index == entry[3:0]) begin
           order_index_reg[entry*INDEX_W+:INDEX_W] <= min_index;
@@ -88,8 +106,43 @@ module kpd_scl_slot #(
     end
   end
 
-  assign m_order_index = order_index_reg;
-  assign m_order_mag   = order_mag_reg;
+  assign m_first_index = order_index_reg[INDEX_W-1:0];
+  assign m_first_mag   = order_mag_reg[MAG_W-1:0];
+  assign m_second_mag  = order_mag_reg[MAG_W+:MAG_W];
+
+  // order entries at the current split and the next
+  reg  [INDEX_W-1:0] index_now;
+  reg  [  MAG_W-1:0] mag_next;
+  wire [INDEX_W-1:0] index_first;
+  wire [  MAG_W-1:0] mag_first;
+
+  assign index_first = order_index_reg[INDEX_W-1:0];
+  assign mag_first   = order_mag_reg[MAG_W-1:0];
+
+  always @* begin
+    index_now = {INDEX_W{1'b0}};
+    mag_next  = {MAG_W{1'b0}};
+    for (entry = 0; entry < ORDER; entry = entry + 1) begin
+      if (split == entry[3:0]) index_now = order_index_reg[entry*INDEX_W+:INDEX_W];
+      if (next_split == entry[3:0]) mag_next = order_mag_reg[entry*MAG_W+:MAG_W];
+    end
+  end
+
+  // flip pattern of this split, and the next split's cost for parity 0 and 1
+  assign m_flip = is_rep ? s_node_mask : lane_bit(
+      index_now
+  ) | (is_spc ? lane_bit(
+      index_first
+  ) : {LANES{1'b0}});
+  assign m_cost_even = {1'b0, mag_next} + (is_spc ? {1'b0, mag_first} : {COST_W{1'b0}});
+  assign m_cost_odd = {1'b0, mag_next} - {1'b0, mag_first};
+
+  function [LANES-1:0] lane_bit;
+    input [INDEX_W-1:0] index;
+    begin
+      lane_bit = {{(LANES - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
 
   // sums, eight lanes a group, then the groups
   reg [GROUPS*PART_W-1:0] neg_part_reg;
@@ -128,7 +181,16 @@ module kpd_scl_slot #(
     end
   end
 
-  assign m_neg_sum = neg_total;
-  assign m_pos_sum = pos_total;
+  reg [SUM_W-1:0] neg_held_reg;
+  reg [SUM_W-1:0] pos_held_reg;
+
+  always @(posedge clk) begin
+    neg_held_reg <= neg_total;
+    pos_held_reg <= pos_total;
+  end
+
+  assign m_neg_sum  = neg_total;
+  assign m_neg_held = neg_held_reg;
+  assign m_pos_held = pos_held_reg;
 
 endmodule

@@ -2,7 +2,8 @@
 SCL_BUILD     := $(ROOT)/build/scl
 SCL_RTL       := $(ROOT)/rtl/scl/kpd_scl.v $(ROOT)/rtl/scl/kpd_scl_dec.v $(ROOT)/rtl/scl/kpd_scl_sort.v \
                  $(ROOT)/rtl/scl/kpd_scl_pe.v $(ROOT)/rtl/scl/kpd_scl_ps.v $(ROOT)/rtl/scl/kpd_scl_mem.v \
-                 $(ROOT)/rtl/scl/kpd_scl_node.v $(ROOT)/rtl/scl/kpd_scl_min.v $(ROOT)/rtl/scl/kpd_scl_slot.v \
+                 $(ROOT)/rtl/scl/kpd_scl_node.v $(ROOT)/rtl/scl/kpd_scl_min.v $(ROOT)/rtl/scl/kpd_scl_slot.v $(ROOT)/rtl/scl/kpd_scl_path.v \
+                 $(ROOT)/rtl/scl/kpd_scl_llr.v \
                  $(ROOT)/rtl/common/kpd_fifo.v
 SCL_CHECKER   := $(ROOT)/dv/sva/kpd_scl_checker.sv
 SCL_MODEL     := $(ROOT)/dv/model/kpd_model_fields.cpp $(ROOT)/dv/model/kpd_model_decode.cpp \
