@@ -25,7 +25,7 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \
               perf-decoder perf-occasion perf-plan perf-occupancy
 
-.PHONY: all lint lint-verilator lint-slang test elab tables check-tables clean
+.PHONY: all lint lint-verilator lint-slang test elab tables test-tables clean
 
 all: lint test elab
 
@@ -48,15 +48,40 @@ test-tables:
 
 # Every test target runs even when an earlier one fails; the summary then
 # fails the run on any failure that the known-issues list does not name.
+LOGS         := $(BUILD)/logs
+CHECK_GROUPS := check-tests check-coverage check-formal check-mutants
+MUTANT_UNITS := cfg plan llrbuf sched gather rr scl crc
+
+run_logged = ( $(MAKE) --no-print-directory $(1) > $(LOGS)/$(1).log 2>&1; \
+               echo $$? > $(LOGS)/$(1).rc; echo "== $(1): exit $$(cat $(LOGS)/$(1).rc)" )
+
+.PHONY: check check-tests check-coverage check-formal check-mutants
+
 test:
-	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
-	@for t in $(TESTS); do \
-	  echo "== $$t"; \
-	  ( $(MAKE) --no-print-directory $$t 2>&1; echo $$? > $(BUILD)/logs/$$t.rc ) \
-	    | tee $(BUILD)/logs/$$t.log; \
-	done
-	@$(PYTHON) dv/scripts/summarize.py $(BUILD)/logs doc/known_issues.rst
+	@mkdir -p $(LOGS)
+	@rm -f $(LOGS)/*.log $(LOGS)/*.rc
+	@$(MAKE) --no-print-directory check-tests
+	@$(PYTHON) dv/scripts/summarize.py $(LOGS) doc/known_issues.rst
+
+check-tests:
+	@for t in $(TESTS); do $(call run_logged,$$t); done
+
+check-coverage:
+	@$(call run_logged,coverage)
+
+check-formal:
+	@$(call run_logged,formal); $(call run_logged,formal-sim)
+
+check-mutants:
+	@$(call run_logged,mutants-ci)
+
+# The whole sign-off set of one landing: lint and the design rule check must
+# pass outright, the rest runs in parallel groups and is summed at the end.
+check: lint elab
+	@mkdir -p $(LOGS)
+	@rm -f $(LOGS)/*.log $(LOGS)/*.rc
+	@$(MAKE) --no-print-directory -k -j4 $(CHECK_GROUPS)
+	@$(PYTHON) dv/scripts/summarize.py $(LOGS) doc/known_issues.rst
 
 clean:
 	rm -rf $(BUILD)

@@ -21,12 +21,14 @@ def main():
     logs = pathlib.Path(sys.argv[1])
     known = known_tests(sys.argv[2])
     passed, failed, known_failed, fixed = [], [], [], []
+    failed_logs = []
     for log in sorted(logs.glob("*.log")):
         target = log.stem
         rc_file = logs / (target + ".rc")
         rc = int(rc_file.read_text().strip()) if rc_file.exists() else 1
         results = 0
         target_failures = 0
+        target_unexpected = 0
         for line in log.read_text(errors="replace").splitlines():
             match = re.match(r"^(PASS|FAIL) (\S+?):?(\s|$)", line)
             if not match:
@@ -43,14 +45,22 @@ def main():
             else:
                 failed.append(name)
                 target_failures += 1
+                target_unexpected += 1
         if results == 0:
             failed.append("%s (exit %d, no test result)" % (target, rc))
+            target_unexpected += 1
         elif rc != 0 and target_failures == 0:
             failed.append("%s (exit %d)" % (target, rc))
+            target_unexpected += 1
+        if target_unexpected:
+            failed_logs.append(log)
     for name in known_failed:
         print("known failure: %s (listed in doc/known_issues.rst)" % name)
     for name in fixed:
         print("listed as known failure but passed: %s" % name)
+    for log in failed_logs:
+        print("---- last lines of %s" % log.name)
+        print("\n".join(log.read_text(errors="replace").splitlines()[-40:]))
     for name in failed:
         print("FAILED: %s" % name)
     print("%d passed, %d failed" % (len(passed), len(failed)))
