@@ -1,9 +1,10 @@
 Formal verification
 ===================
 
-Two blocks have properties that random simulation misses most easily, and we
-prove them with SymbiYosys at small sizes: the flop FIFO ``kpd_fifo`` and the
-list-decoder dispatcher in ``kpd_scl``. Yosys reads the sources through its
+Four blocks have properties that random simulation misses most easily, and we
+prove them with SymbiYosys at small sizes: the flop FIFO ``kpd_fifo``, the
+list-decoder dispatcher in ``kpd_scl``, the scheduler ``kpd_sched`` and the
+LLR buffers ``kpd_llrbuf``. Yosys reads the sources through its
 built-in slang front end. It accepts immediate assertions and a clocked
 ``assert property`` of one expression only, so every property is written
 twice in the same harness. With ``FORMAL`` defined the harness holds the
@@ -132,12 +133,164 @@ queue at its fifth dispatch, near cycle 25). abc pdr did not decide any of
 the dispatcher properties except ``a_start_idle`` within 4 minutes each, so
 the others stay bounded until the harness gets helper invariants.
 
+Scheduler
+---------
+
+``kpd_sched`` has no size parameters, so the harness keeps all 32 contexts and
+narrows the environment instead. Only contexts 0 and 1 of cell 0 are ever
+committed, each with up to three decodes in its C list and three in its
+special list. Progress and verdicts name the same two contexts. The
+descriptor and snapshot RAMs are replaced by
+``dv/formal/kpd_ram_sp_stub.sv``, which has the module name and ports of
+``kpd_ram_sp`` and leaves its read data undriven, so every read returns a free
+value. The sby file reads the stand-in in place of ``rtl/common/kpd_ram_sp.v``
+and the simulator bench uses the real RAM.
+
+The harness follows each context from its commit to its release pulse and
+counts the jobs issued and the verdicts received for it. It constrains the
+other units as follows:
+
+* a context is committed only after its previous release,
+* progress for a context stops at its closed event, and a zero-count context
+  gets none after its commit,
+* a verdict only arrives for a context that has a decode in flight,
+* ``crcq_full`` rises only in the cycle after a job transfer, because only a
+  job fills the CRC queue.
+
+Descriptor and snapshot writes are free, so reads are stalled at random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Property
+     - Rule
+     - Kind
+   * - ``a_release_live``
+     - A release pulse names a committed context that has not been released
+       since its commit, so every commit is released once.
+     - unbounded (abc pdr)
+   * - ``a_release_verdicts``
+     - A context is released only when it is closed and has one verdict per
+       decode, or when its commit had no decodes.
+     - unbounded (abc pdr)
+   * - ``a_release_prompt``
+     - A context that is due (as in ``a_release_verdicts``) is released no
+       more than two cycles later. The second cycle is needed when both
+       contexts become due together, and a bound of one cycle fails.
+     - unbounded (abc pdr)
+   * - ``a_cancel_zero``
+     - ``cancel_valid`` pulses, with the cell and context, exactly in the
+       cycle after a commit with no decodes.
+     - unbounded (abc pdr)
+   * - ``a_issue_bound``
+     - A job belongs to a committed context and never takes its issued count
+       past its committed count.
+     - unbounded (abc pdr)
+   * - ``a_issue_order``
+     - The descriptor read for a job is entry ``n`` of the C list for the
+       ``n``-th job, and entry ``63 - m`` for the ``m``-th special job after
+       it, so no descriptor is issued twice or skipped.
+     - unbounded (abc pdr)
+   * - ``a_release_issued``
+     - At its release a context has issued every committed decode.
+     - unbounded (abc pdr)
+   * - ``a_offer_crcq``
+     - ``m_job_valid`` is never high while ``crcq_full`` is.
+     - unbounded (abc pdr)
+   * - ``a_busy``
+     - ``busy`` is high exactly while an issued decode has no verdict.
+     - unbounded (abc pdr)
+   * - ``h_tracked``
+     - Helper: the context table, issue and verdict counters and
+       ``outstanding_reg`` equal the harness counts, and the other 30
+       contexts stay empty.
+     - unbounded (abc pdr)
+
+In a first run without ``h_tracked`` (and with the memories mapped late, as
+below) abc pdr had proved three of the nine properties after three minutes.
+With the helper all ten are proved together in about 60 s. The harness reads
+``committed_reg``, the counters of contexts 0 and 1, ``state_reg``,
+``sel_reg`` and the descriptor read address by hierarchical reference, so
+renaming them inside ``kpd_sched`` means editing ``kpd_sched_props.sv``.
+
+The sby script maps the memories to flops and optimizes before the proof
+(``memory_map`` and ``opt -full``). SymbiYosys otherwise maps them after its
+own optimization, and the model of the 32-entry tables grows to over two
+million gates, which took 90 s to build and made BMC impractical.
+
+LLR buffers
+-----------
+
+The harness instantiates ``kpd_llrbuf`` with the RAM stand-in in the four
+buffer banks and the row read port idle, so the written bits and the LLR
+data drop out of the model. The stream is limited to cells 0 and 1, four
+contexts a cell, slots 0 and 1, symbols 0 to 3 and PRBs 0 and 1. The RE
+position, RE count and ``tlast`` of a beat are free, so malformed beats and
+framing breaks are included. Eight contexts allow a fifth window to wait for
+a buffer while all four are bound.
+
+The harness records every binding (the buffer and the window's cell and
+context), the closed events and buffer releases it has seen, and every free.
+It constrains the planner, the scheduler and the gather:
+
+* a window is published only for a context that is not live, with
+  ``first <= last <= first + 2``,
+* a cancel names a live context once, and never one whose buffer the gather
+  has released,
+* the gather releases only a buffer that progress has reported as bound, once
+  a binding, and never a buffer of a cancelled context,
+* a context is retired (released by the scheduler) only once it is closed or
+  cancelled and holds no buffer, and only then can it be published again.
+
+``hold_cells`` is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Property
+     - Rule
+     - Kind
+   * - ``a_bind_clean``
+     - A buffer is bound only when it is free, so a bound buffer is never
+       bound again before it is freed.
+     - unbounded (abc pdr)
+   * - ``a_bind_single``
+     - The bound head window of each cell holds its buffer under its own
+       cell and context, so no buffer serves two windows.
+     - unbounded (abc pdr)
+   * - ``a_free_cause``
+     - A buffer is freed only after its closed event and its release have
+       both arrived, or when its context is cancelled.
+     - unbounded (abc pdr)
+   * - ``a_write_bound``
+     - A row write goes only to a buffer that is bound to the context of the
+       beat.
+     - unbounded (abc pdr)
+   * - ``a_free_prompt``
+     - A buffer is free in the cycle after both its closed event and its
+       release have arrived.
+     - unbounded (abc pdr)
+   * - ``h_tracked``
+     - Helper: allocation, closed and released flags and the owner of every
+       buffer equal the harness record.
+     - unbounded (abc pdr)
+
+All six are proved together in 15 to 35 s. In a run without the helper,
+``a_free_prompt`` was still undecided when the five-minute limit stopped it.
+The harness reads the binding strobe, ``free_buf``, the head registers, the
+buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``
+and the write port of ``u_bank`` by hierarchical reference.
+
 Planted faults
 --------------
 
 Every property was shown to fail. ``run_formal.py`` copies the product file
-into ``build/formal/faults``, changes one line in the copy and runs a 20-cycle
-(FIFO) or 24-cycle (dispatcher) BMC with yices. The fault passes only when the
+into ``build/formal/faults``, changes one line in the copy and runs a BMC with
+yices of 20 cycles (FIFO, LLR buffers), 24 cycles (dispatcher) or 32 cycles
+(scheduler, which needs two whole jobs for some faults). The helpers are
+removed for these runs, so the fault must be caught by the named property. The fault passes only when the
 named property is among those that fail. A fault whose text is no longer
 found in the product fails too, so the list must follow edits of the RTL.
 ``make formal-sim`` runs the same copies in the simulator and expects it to
@@ -195,6 +348,51 @@ stop on the same assertion.
    * - ``scl_ready_ignored``
      - A decoder's output advances without ``m_ready``.
      - ``a_path_hold``
+   * - ``sched_release_twice``
+     - ``committed_reg`` is not cleared by a release.
+     - ``a_release_live``
+   * - ``sched_release_open``
+     - Release does not wait for the closed flag.
+     - ``a_release_verdicts``
+   * - ``sched_release_lost``
+     - A release in the cycle after a cancel is dropped.
+     - ``a_release_prompt``
+   * - ``sched_cancel_c_only``
+     - Cancel on a zero C count alone.
+     - ``a_cancel_zero``
+   * - ``sched_issue_extra``
+     - A context stays pending until one past its total.
+     - ``a_issue_bound``
+   * - ``sched_entry_skip``
+     - The C-list index steps by two.
+     - ``a_issue_order``
+   * - ``sched_release_c_only``
+     - Release compares the verdicts with the C count.
+     - ``a_release_issued``
+   * - ``sched_offer_full``
+     - The offer does not wait for ``crcq_full`` to fall.
+     - ``a_offer_crcq``
+   * - ``sched_busy_both``
+     - A job and a verdict in one cycle decrement the count.
+     - ``a_busy``
+   * - ``llrbuf_bind_open``
+     - A bound buffer that is not yet closed counts as free.
+     - ``a_bind_clean``
+   * - ``llrbuf_bind_full``
+     - ``free_any`` tied high, so a fifth window binds buffer 0.
+     - ``a_bind_clean``
+   * - ``llrbuf_head_moves``
+     - The head window takes the first free buffer at every beat.
+     - ``a_bind_single``
+   * - ``llrbuf_free_open``
+     - A buffer is freed on its release alone.
+     - ``a_free_cause``
+   * - ``llrbuf_kill_late``
+     - A cancel no longer kills a beat in the gearbox stage.
+     - ``a_write_bound``
+   * - ``llrbuf_release_lost``
+     - A release that comes before the closed event is forgotten.
+     - ``a_free_prompt``
 
 Results
 -------
@@ -215,18 +413,25 @@ Results
    * - Dispatcher, ten properties, 30 cycles
      - no counterexample
      - 300 s
-   * - 15 planted faults, BMC
+   * - Scheduler, ten properties, unbounded
+     - proved
+     - 63 s
+   * - LLR buffers, six properties, unbounded
+     - proved
+     - 15 to 35 s
+   * - 30 planted faults, BMC
      - all caught by their property
-     - 1 to 5 s each
-   * - Simulator, both harnesses, 20,000 and 30,000 cycles
+     - 1 to 7 s each, 22 s for ``sched_busy_both``
+   * - Simulator, four harnesses, 20,000 or 30,000 cycles
      - no assertion failed
      - under 1 s each
-   * - Simulator, 15 planted faults
+   * - Simulator, 30 planted faults
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` takes about 6 minutes on this machine, most of it in
-the bounded dispatcher run.
+A whole ``make formal`` takes about 7 minutes on this machine, most of it in
+the bounded dispatcher run. The scheduler and LLR buffer proofs and their
+faults add about 3 minutes of it.
 
 Not covered
 -----------
@@ -234,11 +439,19 @@ Not covered
 * The dispatcher proofs other than ``a_start_idle`` are bounded, as above.
 * ``m_k`` and the path payload are not compared with the candidate's own
   values, only ``m_seq``.
-* The scheduler (release once, verdict count, single issue, CRC queue),
-  ``kpd_llrbuf`` (buffer binding and release progress) and ``kpd_cfg``
-  (shadow writes during the copy, COMMIT clearing) have no proofs yet. The
-  scheduler and the LLR buffers would need the RAMs replaced by a small
-  free-read model in the same way as the decoder.
+* ``kpd_cfg`` (shadow writes during the copy, COMMIT clearing) has no proofs
+  yet.
+* The scheduler proofs cover two of the 32 contexts with up to three decodes
+  in each list. The pick of the oldest ready context, readiness against the
+  completed symbol, and the job payload (descriptor, geometry, buffer,
+  sequence number, last flag) are not checked. That a committed context
+  eventually gets all its jobs issued is not proved, only that it is released
+  promptly once due.
+* The LLR buffer proofs cover cells 0 and 1 with the small ranges above. Row
+  addresses and data, the written bits, the read port, the error events and
+  the symbol reported in progress are not checked. ``a_free_prompt`` counts
+  from the closed event at the write stage, not from the ``tlast`` of the
+  beat.
 
 Adapting the stand-in decoder
 -----------------------------

@@ -1,5 +1,5 @@
-# Formal proofs of the FIFO and the list-decoder dispatcher, and the same
-# properties as concurrent assertions in the simulator
+# Formal proofs of the FIFO, the list-decoder dispatcher, the scheduler and the
+# LLR buffers, and the same properties as concurrent assertions in the simulator
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_PY    := $(ROOT)/dv/formal/run_formal.py
 

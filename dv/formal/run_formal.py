@@ -16,16 +16,25 @@ FIFO_PROPS = ["a_level_bound", "a_level_count", "a_valid_empty", "a_output_hold"
 SCL_ALL = ["a_load_owned", "a_dispatch_full", "a_dispatch_order", "a_start_idle",
            "a_owner_busy", "a_owner_exclusive", "a_dispatch_prompt", "a_path_order",
            "a_path_eight", "a_path_hold"]
+SCHED_ALL = ["a_release_live", "a_release_verdicts", "a_release_prompt", "a_cancel_zero",
+             "a_issue_bound", "a_issue_order", "a_release_issued", "a_offer_crcq", "a_busy",
+             "h_tracked"]
+LLRBUF_ALL = ["a_bind_clean", "a_bind_single", "a_free_cause", "a_write_bound",
+              "a_free_prompt", "h_tracked"]
 
 # name, sby file, task, kind, properties
 PROOFS = [
     ("fifo", "kpd_fifo.sby", "prove", "unbounded (abc pdr)", FIFO_PROPS),
     ("scl", "kpd_scl.sby", "start", "unbounded (abc pdr)", ["a_start_idle"]),
     ("scl", "kpd_scl.sby", "bounded", "bounded, 30 cycles from reset (smtbmc bitwuzla)", SCL_ALL),
+    ("sched", "kpd_sched.sby", "prove", "unbounded (abc pdr)", SCHED_ALL),
+    ("llrbuf", "kpd_llrbuf.sby", "prove", "unbounded (abc pdr)", LLRBUF_ALL),
 ]
 
 FIFO_RTL = "rtl/common/kpd_fifo.v"
 SCL_RTL = "rtl/scl/kpd_scl.v"
+SCHED_RTL = "rtl/sched/kpd_sched.v"
+LLRBUF_RTL = "rtl/llrbuf/kpd_llrbuf.v"
 
 # simulator benches: top and files, the same harnesses as the proofs
 SIM_BENCHES = {
@@ -34,6 +43,13 @@ SIM_BENCHES = {
     "scl": ("tb_kpd_scl_props",
             [FIFO_RTL, SCL_RTL, "dv/formal/kpd_scl_dec_stub.sv", "dv/formal/kpd_scl_props.sv",
              "dv/formal/tb_kpd_scl_props.sv"]),
+    "sched": ("tb_kpd_sched_props",
+              ["rtl/common/kpd_ram_sp.v", "rtl/sched/kpd_sched_age.v", SCHED_RTL,
+               "dv/formal/kpd_sched_props.sv", "dv/formal/tb_kpd_sched_props.sv"]),
+    "llrbuf": ("tb_kpd_llrbuf_props",
+               ["rtl/common/kpd_ram_sp.v", FIFO_RTL, "rtl/llrbuf/kpd_llrbuf_window.v",
+                "rtl/llrbuf/kpd_llrbuf_gearbox.v", "rtl/llrbuf/kpd_llrbuf_bank.v", LLRBUF_RTL,
+                "dv/formal/kpd_llrbuf_props.sv", "dv/formal/tb_kpd_llrbuf_props.sv"]),
 }
 
 # name, sby file, product file, text, replacement, property expected to fail
@@ -81,6 +97,51 @@ FAULTS = [
     ("scl_ready_ignored", "kpd_scl.sby", SCL_RTL,
      "assign dec_m_ready[decoder] = m_ready & order_valid",
      "assign dec_m_ready[decoder] = order_valid", "a_path_hold"),
+    ("sched_release_twice", "kpd_sched.sby", SCHED_RTL,
+     "committed_reg[ctx]  <= 1'b0;", "committed_reg[ctx]  <= committed_reg[ctx];",
+     "a_release_live"),
+    ("sched_release_open", "kpd_sched.sby", SCHED_RTL,
+     "(closed_reg[ctx] & (verdicts_reg[ctx] == total_reg[ctx]))",
+     "(verdicts_reg[ctx] == total_reg[ctx])", "a_release_verdicts"),
+    ("sched_release_lost", "kpd_sched.sby", SCHED_RTL,
+     "release_valid_reg <= release_any;", "release_valid_reg <= release_any & ~cancel_valid_reg;",
+     "a_release_prompt"),
+    ("sched_cancel_c_only", "kpd_sched.sby", SCHED_RTL,
+     "cancel_valid_reg  <= commit_fire & commit_zero;",
+     "cancel_valid_reg  <= commit_fire & (s_commit_c_count == 7'd0);", "a_cancel_zero"),
+    ("sched_issue_extra", "kpd_sched.sby", SCHED_RTL,
+     "pending[ctx] = committed_reg[ctx] & (issued_reg[ctx] != total_reg[ctx]);",
+     "pending[ctx] = committed_reg[ctx] & (issued_reg[ctx] != total_reg[ctx] + 1'b1);",
+     "a_issue_bound"),
+    ("sched_entry_skip", "kpd_sched.sby", SCHED_RTL,
+     "if (sel_in_c_list) c_issued_reg[ctx] <= c_issued_reg[ctx] + 1'b1;",
+     "if (sel_in_c_list) c_issued_reg[ctx] <= c_issued_reg[ctx] + 2'd2;", "a_issue_order"),
+    ("sched_release_c_only", "kpd_sched.sby", SCHED_RTL,
+     "(closed_reg[ctx] & (verdicts_reg[ctx] == total_reg[ctx]))",
+     "(closed_reg[ctx] & (verdicts_reg[ctx] == c_count_reg[ctx]))", "a_release_issued"),
+    ("sched_offer_full", "kpd_sched.sby", SCHED_RTL,
+     "ST_JOB_WAIT:   if (!crcq_full) state_next = ST_JOB_OFFER;",
+     "ST_JOB_WAIT:   state_next = ST_JOB_OFFER;", "a_offer_crcq"),
+    ("sched_busy_both", "kpd_sched.sby", SCHED_RTL,
+     "else if (verdict_valid & ~job_fire) outstanding_reg",
+     "else if (verdict_valid) outstanding_reg", "a_busy"),
+    ("llrbuf_bind_open", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "if (!buf_alloc_reg[index]) free_buf", "if (!buf_alloc_reg[index] | !buf_closed_reg[index]) free_buf",
+     "a_bind_clean"),
+    ("llrbuf_bind_full", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "assign free_any = ~&buf_alloc_reg;", "assign free_any = 1'b1;", "a_bind_clean"),
+    ("llrbuf_head_moves", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "head_buf_reg[cell_index]   <= accept_buf;", "head_buf_reg[cell_index]   <= free_buf;",
+     "a_bind_single"),
+    ("llrbuf_free_open", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "(buf_closed_reg[bank] | close_this) & (buf_rel_reg[bank] | rel_this)",
+     "(buf_rel_reg[bank] | rel_this)", "a_free_cause"),
+    ("llrbuf_kill_late", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "assign s2_beat = s2_valid_reg & ~s2_kill;", "assign s2_beat = s2_valid_reg;",
+     "a_write_bound"),
+    ("llrbuf_release_lost", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "buf_rel_reg[bank]    <= buf_rel_reg[bank] | rel_this;",
+     "buf_rel_reg[bank]    <= buf_rel_reg[bank];", "a_free_prompt"),
 ]
 
 
@@ -137,11 +198,11 @@ def run_sby(sby_path, task, workdir, timeout):
         status = words[0] if words else "ERROR"
     if "TIMEOUT" in log:
         status = "TIMEOUT"
-    failed = set(re.findall(r"failed assertion \S+?\.(a_\w+)", log))
+    failed = set(re.findall(r"failed assertion \S+?\.([ah]_\w+)", log))
     model = workdir / "model" / "design_prep.il"
     in_model = set()
     if model.exists():
-        in_model = set(re.findall(r"cell \$assert \\(a_\w+)", model.read_text()))
+        in_model = set(re.findall(r"cell \$assert \\([ah]_\w+)", model.read_text()))
     return status, elapsed, failed, in_model
 
 
