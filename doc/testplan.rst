@@ -11,8 +11,8 @@ on the result port with the model. Behaviour is defined in
 
 Tests are named by bench and test, for example ``llrbuf/framing`` is the
 test ``framing`` of the LLR buffer bench and ``top/main_path`` the top-level
-scenario ``main_path.json``. A test that has not been written yet is marked
-*(to write)*.
+scenario ``main_path.json``. Cases that no test reaches yet are named as
+such in the tables.
 
 Coverage
 --------
@@ -113,7 +113,7 @@ Planning
      - ``plan/crossing_occasion``, ``plan/context_exhaustion``, ``plan/burst_requests``
      - ``plan_occasion_crossing``, ``plan_occasion_overflow``
    * - Cancelled context (no decodes) and release
-     - ``plan/context_exhaustion``, ``sched/zero_cancel``, a window whose only set is dropped, for eight slots *(to write)*
+     - ``plan/context_exhaustion``, ``sched/zero_cancel``, ``top/cancelled_window``
      - ``plan_commit_cancel``, ``plan_context_release``
 
 LLR buffers
@@ -133,13 +133,13 @@ LLR buffers
      - ``llrbuf/framing``
      - ``llrbuf_input_framing``
    * - Early close and unplanned beats
-     - ``llrbuf/early_close``, ``llrbuf/unplanned``, one slot of LLRs omitted and one repeated *(to write)*
+     - ``llrbuf/early_close``, ``llrbuf/unplanned``, ``top/slot_omitted_repeated``
      - ``llrbuf_input_short``, ``llrbuf_input_unplanned``, ``llrbuf_window_closed``
    * - Hold during pass 1 and wait for a buffer
      - ``llrbuf/hold``, ``llrbuf/buffer_wait``, ``llrbuf/four_cells_aligned``
      - ``llrbuf_input_held``
    * - Cancel before, during and after input
-     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, a cancel while the cell has a half-received REG and two windows of one slot cancelled *(to write)*
+     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``top/cancelled_window``. Not yet tested: a cancel while the cell has a half-received REG, and two windows of one slot cancelled
      - ``llrbuf_cancel``
    * - Reads while later symbols are written, unwritten rows
      - ``llrbuf/read_during_write``
@@ -165,7 +165,7 @@ Scheduling
      - ``sched/crcq_backpressure``, ``top/backpressure``
      - ``sched_crc_queue_full``, ``sched_job_stalled``
    * - Descriptor writes over reads, jobs without a buffer
-     - ``sched/write_priority``, ``sched/random_mix``, snapshot writes during every snapshot read of a job *(to write)*
+     - ``sched/write_priority``, ``sched/random_mix``. Not yet tested: snapshot writes during every snapshot read of a job
      - ``sched_job_without_buffer``
 
 Gather and descrambling
@@ -185,7 +185,7 @@ Gather and descrambling
      - ``gather/interleaved_bundle_2``, ``gather/interleaved_bundle_3``, ``gather/interleaved_bundle_6``
      - ``gather_interleaved``
    * - RB offset and scattered bitmap
-     - ``gather/offset_and_scattered_bitmap``, a CORESET 0 with RB offset 2 and an SI-RNTI DCI at the top level *(to write)*
+     - ``gather/offset_and_scattered_bitmap``, ``top/coreset0_si``
      -
    * - Descrambling with and without the C-RNTI
      - ``gather/scrambling_with_and_without_rnti``
@@ -263,7 +263,7 @@ CRC check and results
      - ``crc/decode_budget``
      -
    * - Every code length K from 36 to 164 (every entry of the CRC preset table)
-     - one decode for every payload size A from 12 to 140 *(to write)*
+     - ``crc/k_sweep_low``, ``crc/k_sweep_high``
      -
 
 Whole block
@@ -283,14 +283,14 @@ Whole block
      - ``top/rst_mid``, ``top/dp_reset_mid``
      -
    * - Deadlock-free input with four aligned cells
-     - four cells with aligned ticks and interleaved symbol-0 beats, with a watchdog on every long TREADY-low stretch *(to write)*
+     - ``top/four_cells_aligned``, ``top/four_windows_one_cell``
      -
    * - Consecutive slots with four windows, stalled results over a BWP switch
-     - four two-symbol windows a slot in consecutive slots, and the result port stalled over three slots with a BWP switch *(to write)*
+     - ``top/four_windows_consecutive``, ``top/stall_bwp_switch``
      -
    * - Band-group QCL-TypeD at the top level
-     - PCell CSS and SCell USS with different QCL-TypeD ids *(to write)*
+     - ``top/qcl_band_group``
      -
    * - Occupancy and latency targets
-     - ``perf-decoder``, occupancy runs with one and four windows *(to write)*
+     - ``perf-decoder``, ``perf-occasion``, ``perf-plan``, ``perf-occupancy`` (one and four windows per cell and slot)
      -
