@@ -119,6 +119,7 @@ module kpd_plan_pass1 (
   reg [3:0] wlast_reg;
   reg wany_reg;
   reg [2:0] wctx_reg;
+  reg [19:0] wdur_reg;
 
   // snapshot copy
   reg img_en_reg;
@@ -255,6 +256,19 @@ module kpd_plan_pass1 (
       .code      (qcl_code)
   );
 
+  // CORESET duration of each set of the next cell, registered in S_WCELL to
+  // keep the CORESET lookup out of the window step
+  wire [`KPD_CELL_W-1:0] next_cell = lowest4(todo_reg);
+  wire [19:0] next_cs = set_cs[next_cell*20+:20];
+  wire [7:0] next_cs_dur = {2'd0, cs_dur[next_cell*6+:6]};
+  reg [19:0] next_dur;
+
+  always @(*) begin
+    for (index = 0; index < 10; index = index + 1) begin
+      next_dur[index*2+:2] = next_cs_dur[next_cs[index*2+:2]*2+:2];
+    end
+  end
+
   // window step, from contexts free both now and at the request's acceptance
   wire [31:0] ctx_usable = ctx_free & req_free_reg;
   wire [13:0] find_bits;
@@ -271,9 +285,8 @@ module kpd_plan_pass1 (
       .set          (set_reg),
       .above        (above_reg),
       .first        (wfirst_reg),
-      .set_cs       (set_cs),
       .set_occ      (set_occ),
-      .cs_dur       (cs_dur),
+      .set_dur      (wdur_reg),
       .ctx_free     (ctx_usable),
       .find_bits    (find_bits),
       .win_mask     (win_mask),
@@ -319,6 +332,7 @@ module kpd_plan_pass1 (
       wlast_reg <= 4'd0;
       wany_reg <= 1'b0;
       wctx_reg <= 3'd0;
+      wdur_reg <= 20'd0;
       set_occ <= {(140 * `KPD_CELLS) {1'b0}};
       win_valid <= {(4 * `KPD_CELLS) {1'b0}};
       win_ctx <= {(4 * `KPD_CTX_W * `KPD_CELLS) {1'b0}};
@@ -398,11 +412,12 @@ module kpd_plan_pass1 (
           if (todo_reg == {`KPD_CELLS{1'b0}}) begin
             state_reg <= S_DONE;
           end else begin
-            cell_reg <= lowest4(todo_reg);
-            todo_reg[lowest4(todo_reg)] <= 1'b0;
+            cell_reg <= next_cell;
+            todo_reg[next_cell] <= 1'b0;
+            wdur_reg <= next_dur;
             win_reg <= 3'd0;
             above_reg <= ALL_SYMBOLS;
-            win_valid[lowest4(todo_reg)*4+:4] <= 4'd0;
+            win_valid[next_cell*4+:4] <= 4'd0;
             state_reg <= S_WFIND;
           end
         end

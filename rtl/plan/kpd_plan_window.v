@@ -3,7 +3,8 @@
 // A window spans the three symbols from its first one, which is the lowest
 // occasion start still above the previous window. Occasions of the set that
 // start in the window but run past its end are the crossing ones, and the
-// caller drops them.
+// caller drops them. Each set's CORESET duration comes from pass 1, which
+// looks it up when it moves to the cell.
 `include "kpd_defs.vh"
 
 module kpd_plan_window (
@@ -11,9 +12,8 @@ module kpd_plan_window (
     input  wire [                 3:0] set,
     input  wire [                13:0] above,
     input  wire [                 3:0] first,
-    input  wire [ 10*2*`KPD_CELLS-1:0] set_cs,
     input  wire [10*14*`KPD_CELLS-1:0] set_occ,
-    input  wire [  3*2*`KPD_CELLS-1:0] cs_dur,
+    input  wire [                19:0] set_dur,
     input  wire [                31:0] ctx_free,
     output wire [                13:0] find_bits,
     output wire [                13:0] win_mask,
@@ -27,7 +27,6 @@ module kpd_plan_window (
 
   localparam SETS = 10;
   localparam SET_SLOTS = 16;
-  localparam CS_SLOTS = 4;
 
   function [3:0] highest14;
     input [13:0] bits;
@@ -41,10 +40,7 @@ module kpd_plan_window (
   // the cell's slices, padded
   wire [SETS*14-1:0] cell_sets = set_occ[cell_index*SETS*14+:SETS*14];
   wire [SET_SLOTS*14-1:0] cell_occ = {{((SET_SLOTS - SETS) * 14) {1'b0}}, cell_sets};
-  wire [SET_SLOTS*2-1:0] cell_cs = {
-    {((SET_SLOTS - SETS) * 2) {1'b0}}, set_cs[cell_index*SETS*2+:SETS*2]
-  };
-  wire [CS_SLOTS*2-1:0] cell_dur = {2'd0, cs_dur[cell_index*6+:6]};
+  wire [SET_SLOTS*2-1:0] cell_dur = {{((SET_SLOTS - SETS) * 2) {1'b0}}, set_dur};
 
   // symbols where any set of the cell has an occasion
   reg [13:0] cell_any;
@@ -63,8 +59,7 @@ module kpd_plan_window (
   assign cell_free  = ctx_free[cell_index*8+:8];
 
   // the set against the window
-  wire [1:0] coreset = cell_cs[set*2+:2];
-  wire [1:0] dur = cell_dur[coreset*2+:2];
+  wire [1:0] dur = cell_dur[set*2+:2];
   wire [13:0] in_window = set_occasions & win_mask;
   wire [13:0] late = ((dur >= 2'd2) ? (14'd1 << (first + 4'd2)) : 14'd0) |
       ((dur == 2'd3) ? (14'd1 << (first + 4'd1)) : 14'd0);
