@@ -174,3 +174,318 @@ Table
 -----
 
 Rows are appended by the draw. The status of a new row is ``not yet run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 5 6 7 24 24 8 5 10
+
+   * - Id
+     - File
+     - Line
+     - Unit
+     - Kind
+     - Old text
+     - New text
+     - Test
+     - Seed
+     - Status
+   * - M01
+     - ``rtl/cfg/kpd_cfg_copy.v``
+     - 69
+     - cfg
+     - control
+     - ``assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << start_cell) : {`KPD_CELLS{1'b0}};``
+     - ``assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b0} << start_cell) : {`KPD_CELLS{1'b0}};``
+     - test-cfg
+     - 20261220
+     - not yet run
+   * - M02
+     - ``rtl/plan/kpd_plan_hash.v``
+     - 173
+     - plan
+     - data
+     - ``div_dividend <= {18'd0, (step_reg == H_AMOD) ? mult_reg : seed_reg};``
+     - ``div_dividend <= {18'd0, (step_reg == H_AMOD) ? seed_reg : mult_reg};``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M03
+     - ``rtl/plan/kpd_plan_hash.v``
+     - 213
+     - plan
+     - control
+     - ``if (bit_reg == 3'd0) begin``
+     - ``if (bit_reg != 3'd0) begin``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M04
+     - ``rtl/plan/kpd_plan_list.v``
+     - 192
+     - plan
+     - data
+     - ``assign rolled = (state_reg == L_ROLL) && !data_wait_reg && (dirty_reg == 64'd0);``
+     - ``assign rolled = (state_reg == L_ROLL) || !data_wait_reg && (dirty_reg == 64'd0);``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M05
+     - ``rtl/plan/kpd_plan_list.v``
+     - 312
+     - plan
+     - control
+     - ``if (dec_count_reg == {1'b0, m_limit}) begin``
+     - ``if (dec_count_reg == {1'b1, m_limit}) begin``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M06
+     - ``rtl/plan/kpd_plan_list.v``
+     - 386
+     - plan
+     - control
+     - ``data_en_reg <= 1'b1;``
+     - ``data_en_reg <= 1'b0;``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M07
+     - ``rtl/plan/kpd_plan_load.v``
+     - 202
+     - plan
+     - data
+     - ``wire [5:0] set_slot = {1'b0, cell_index, 3'd0} + {3'd0, cell_index, 1'b0} + {2'd0, set_reg};``
+     - ``wire [5:0] set_slot = {1'b0, cell_index, 3'd0} - {3'd0, cell_index, 1'b0} + {2'd0, set_reg};``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M08
+     - ``rtl/plan/kpd_plan_load.v``
+     - 247
+     - plan
+     - control
+     - ``crnti_found_reg <= 1'b0;``
+     - ``crnti_found_reg <= 1'b1;``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M09
+     - ``rtl/plan/kpd_plan_load.v``
+     - 272
+     - plan
+     - data
+     - ``cs_qcl <= {(12 * `KPD_CELLS) {1'b0}};``
+     - ``cs_qcl <= {(12 * `KPD_CELLS) {1'b1}};``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M10
+     - ``rtl/plan/kpd_plan_load.v``
+     - 391
+     - plan
+     - control
+     - ``if (cs_basic_ok && cs_interleaved && cs_bundle_ok && cs_ilv_code != 2'd3) begin``
+     - ``if (cs_basic_ok && cs_interleaved && cs_bundle_ok && cs_ilv_code == 2'd3) begin``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M11
+     - ``rtl/plan/kpd_plan_pass1.v``
+     - 458
+     - plan
+     - data
+     - ``set_occ[(cell_reg*10+index)*14+:14] <= set_occ[(cell_reg*10+index)*14+:14] &``
+     - ``set_occ[(cell_reg*10+index)*14+:14] <= set_occ[(cell_reg*10-index)*14+:14] &``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M12
+     - ``rtl/plan/kpd_plan_pass2.v``
+     - 222
+     - plan
+     - data
+     - ``{5'd0, coreset, 1'b0} + 8'd4;``
+     - ``{5'd0, coreset, 1'b1} + 8'd4;``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M13
+     - ``rtl/plan/kpd_plan_pass2.v``
+     - 466
+     - plan
+     - control
+     - ``hash_start_reg <= 1'b1;``
+     - ``hash_start_reg <= 1'b0;``
+     - test-plan
+     - 20261220
+     - not yet run
+   * - M14
+     - ``rtl/llrbuf/kpd_llrbuf_gearbox.v``
+     - 74
+     - llrbuf
+     - control
+     - ``assign start = (beat_re == 4'd0);``
+     - ``assign start = (beat_re != 4'd0);``
+     - test-llrbuf
+     - 20261220
+     - not yet run
+   * - M15
+     - ``rtl/llrbuf/kpd_llrbuf_gearbox.v``
+     - 112
+     - llrbuf
+     - control
+     - ``(pend_ctx_reg[cancel_cell] == cancel_ctx);``
+     - ``(pend_ctx_reg[cancel_cell] != cancel_ctx);``
+     - test-llrbuf
+     - 20261220
+     - not yet run
+   * - M16
+     - ``rtl/llrbuf/kpd_llrbuf_window.v``
+     - 132
+     - llrbuf
+     - data
+     - ``cancelled_reg <= cancelled_reg | entry_cancel_hit;``
+     - ``cancelled_reg <= cancelled_reg & entry_cancel_hit;``
+     - test-llrbuf
+     - 20261220
+     - not yet run
+   * - M17
+     - ``rtl/sched/kpd_sched.v``
+     - 383
+     - sched
+     - control
+     - ``next_valid_reg[ctx] <= 1'b0;``
+     - ``next_valid_reg[ctx] <= 1'b1;``
+     - test-sched
+     - 20261220
+     - not yet run
+   * - M18
+     - ``rtl/sched/kpd_sched.v``
+     - 388
+     - sched
+     - control
+     - ``if (verdict_valid & (verdict_id == ctx[ID_W-1:0])) begin``
+     - ``if (verdict_valid & (verdict_id != ctx[ID_W-1:0])) begin``
+     - test-sched
+     - 20261220
+     - not yet run
+   * - M19
+     - ``rtl/sched/kpd_sched.v``
+     - 403
+     - sched
+     - data
+     - ``release_id_reg    <= {ID_W{1'b0}};``
+     - ``release_id_reg    <= {ID_W{1'b1}};``
+     - test-sched
+     - 20261220
+     - not yet run
+   * - M20
+     - ``rtl/gather/kpd_gather.v``
+     - 221
+     - gather
+     - control
+     - ``assign beat_fire = beat_avail & (~out_valid_reg | m_ready);``
+     - ``assign beat_fire = beat_avail | (~out_valid_reg | m_ready);``
+     - test-gather
+     - 20261220
+     - not yet run
+   * - M21
+     - ``rtl/gather/kpd_gather_map.v``
+     - 90
+     - gather
+     - data
+     - ``job_nbc = {1'b0, job_l} + {job_l, 1'b0};``
+     - ``job_nbc = {1'b0, job_l} - {job_l, 1'b0};``
+     - test-gather
+     - 20261220
+     - not yet run
+   * - M22
+     - ``rtl/rr/kpd_rr.v``
+     - 95
+     - rr
+     - control
+     - ``.start        (in_fire & s_first),``
+     - ``.start        (in_fire | s_first),``
+     - test-rr
+     - 20261220
+     - not yet run
+   * - M23
+     - ``rtl/rr/kpd_rr.v``
+     - 144
+     - rr
+     - control
+     - ``wr_addr_reg <= s_first ? 5'd0 : beat_count_reg[4:0];``
+     - ``wr_addr_reg <= s_first ? beat_count_reg[4:0] : 5'd0;``
+     - test-rr
+     - 20261220
+     - not yet run
+   * - M24
+     - ``rtl/rr/kpd_rr.v``
+     - 209
+     - rr
+     - data
+     - ``if ({1'b0, seq_index} >= e_len) src_option = SRC_MAX;``
+     - ``if ({1'b1, seq_index} >= e_len) src_option = SRC_MAX;``
+     - test-rr
+     - 20261220
+     - not yet run
+   * - M25
+     - ``rtl/scl/kpd_scl_dec.v``
+     - 289
+     - scl
+     - data
+     - ``assign slice_shift = is_rate1 ? 5'd0 : is_spc ? 5'd1 : ~(5'b11111 << look_level);``
+     - ``assign slice_shift = is_rate1 ? 5'd0 : is_spc ? 5'd1 : (5'b11111 << look_level);``
+     - test-scl
+     - 20261220
+     - not yet run
+   * - M26
+     - ``rtl/scl/kpd_scl_dec.v``
+     - 457
+     - scl
+     - control
+     - ``if (state_reg == ST_NODE_EX) begin``
+     - ``if (state_reg != ST_NODE_EX) begin``
+     - test-scl
+     - 20261220
+     - not yet run
+   * - M27
+     - ``rtl/scl/kpd_scl_dec.v``
+     - 517
+     - scl
+     - data
+     - ``split_reg <= is_spc ? {{(SPLIT_W - 1) {1'b0}}, 1'b1} : {SPLIT_W{1'b0}};``
+     - ``split_reg <= is_spc ? {{(SPLIT_W - 1) {1'b0}}, 1'b0} : {SPLIT_W{1'b0}};``
+     - test-scl
+     - 20261220
+     - not yet run
+   * - M28
+     - ``rtl/scl/kpd_scl_node.v``
+     - 143
+     - scl
+     - data
+     - ``root_spc   = 1'b0;``
+     - ``root_spc   = 1'b1;``
+     - test-scl
+     - 20261220
+     - not yet run
+   * - M29
+     - ``rtl/scl/kpd_scl_path.v``
+     - 208
+     - scl
+     - data
+     - ``metric = metric | s_cand_pm[parent_index*PM_W+:PM_W];``
+     - ``metric = metric & s_cand_pm[parent_index*PM_W+:PM_W];``
+     - test-scl
+     - 20261220
+     - not yet run
+   * - M30
+     - ``rtl/crc/kpd_crc.v``
+     - 348
+     - crc
+     - data
+     - ``set_pick  = (|(set_match & set_css_reg)) ? (set_match & set_css_reg) : set_match;``
+     - ``set_pick  = (|(set_match & set_css_reg)) ? set_match : (set_match & set_css_reg);``
+     - test-crc
+     - 20261220
+     - not yet run
