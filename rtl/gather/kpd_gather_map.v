@@ -57,6 +57,7 @@ module kpd_gather_map (
   localparam [9:0] ROWS_PER_SYM = `KPD_NPRB;
 
   integer        idx;
+  integer        step;
 
   // job fields
   wire    [ 2:0] job_al_code;
@@ -339,41 +340,93 @@ module kpd_gather_map (
   end
 
   // walker
-  reg               walk_active_reg;
-  reg               walk_slot_reg;
-  reg  [       1:0] walk_sym_reg;
-  reg  [       5:0] walk_bcnt_reg;
-  reg  [       2:0] walk_t_reg;
-  reg  [       8:0] walk_cur_reg;
-  reg  [  BM_W-1:0] walk_work_reg;
-  reg  [       6:0] walk_regs_reg;
-  reg               walk_first_reg;
-  wire              walk_start;
-  wire              pipe_en;
-  wire              walk_emit;
-  wire              walk_bundle_end;
-  wire              walk_sym_end;
-  wire              walk_job_end;
+  reg                walk_active_reg;
+  reg                walk_slot_reg;
+  reg  [        1:0] walk_sym_reg;
+  reg  [        5:0] walk_bcnt_reg;
+  reg  [        2:0] walk_t_reg;
+  reg  [        8:0] walk_cur_reg;
+  reg  [   BM_W-1:0] walk_work_reg;
+  reg  [        6:0] walk_regs_reg;
+  reg                walk_first_reg;
+  wire               walk_start;
+  wire               pipe_en;
+  wire               walk_emit;
+  wire               walk_bundle_end;
+  wire               walk_sym_end;
+  wire               walk_job_end;
 
   // lowest set bundle of the work bitmap
-  reg  [ WORDS-1:0] pe_nonzero;
-  wire [ WORDS-1:0] pe_word_hot;
-  reg  [WORD_W-1:0] pe_word;
-  wire [WORD_W-1:0] pe_bit_hot;
-  reg  [       4:0] pe_word_idx;
-  reg  [       3:0] pe_bit_idx;
-  reg  [       9:0] pe_word_rb;
-  reg  [       9:0] pe_bit_rb;
-  wire [       9:0] pe_rb;
-  reg  [  BM_W-1:0] pe_cleared;
+  reg  [  WORDS-1:0] pe_nonzero;
+  reg  [  WORDS-1:0] pe_word_below;
+  wire [  WORDS-1:0] pe_word_hot;
+  reg  [ WORD_W-1:0] pe_word;
+  reg  [ WORD_W-1:0] pe_below;
+  reg  [   BM_W-1:0] pe_low_hot;
+  reg  [WORDS*4-1:0] pe_low_idx;
+  reg  [WORDS*6-1:0] pe_low_x3;
+  reg  [        4:0] pe_word_idx;
+  reg  [        5:0] pe_word_x3;
+  reg  [        3:0] pe_bit_idx;
+  reg  [        5:0] pe_bit_x3;
+  reg  [        9:0] pe_word_rb;
+  reg  [        9:0] pe_bit_rb;
+  wire [        9:0] pe_rb;
+  reg  [   BM_W-1:0] pe_cleared;
 
+  // Every word finds its own lowest bit alongside the search for the lowest
+  // nonzero word, so that only a select follows that search. Both searches
+  // are written as prefix ORs, because a borrow chain comes out as a ripple
+  // when the whole block is synthesized.
   always @* begin
     for (idx = 0; idx < WORDS; idx = idx + 1) begin
-      pe_nonzero[idx] = |walk_work_reg[idx*WORD_W+:WORD_W];
+      pe_word = walk_work_reg[idx*WORD_W+:WORD_W];
+      pe_nonzero[idx] = |pe_word;
+      pe_below = {pe_word[WORD_W-2:0], 1'b0};
+      for (step = 1; step < WORD_W; step = step * 2) begin
+        pe_below = pe_below | (pe_below << step);
+      end
+      pe_low_hot[idx*WORD_W+:WORD_W] = pe_word & ~pe_below;
+    end
+    pe_word_below = {pe_nonzero[WORDS-2:0], 1'b0};
+    for (step = 1; step < WORDS; step = step * 2) begin
+      pe_word_below = pe_word_below | (pe_word_below << step);
     end
   end
 
-  assign pe_word_hot = pe_nonzero & ~(pe_nonzero -{{(WORDS - 1) {1'b0}}, 1'b1});
+  assign pe_word_hot = pe_nonzero & ~pe_word_below;
+
+  // bit index and three times it, for each word
+  always @* begin
+    pe_low_idx = {WORDS * 4{1'b0}};
+    pe_low_x3  = {WORDS * 6{1'b0}};
+    for (idx = 0; idx < BM_W; idx = idx + 1) begin
+      if (pe_low_hot[idx]) begin
+        pe_low_idx[(idx/WORD_W)*4+:4] = pe_low_idx[(idx/WORD_W)*4+:4] | idx[3:0];
+        pe_low_x3[(idx/WORD_W)*6+:6]  = pe_low_x3[(idx/WORD_W)*6+:6] | ({2'd0, idx[3:0]} * 6'd3);
+      end
+    end
+  end
+
+  // The selects pick the index and three times it, and the width picks the
+  // RB from those, so that no multiply by w follows the search.
+  always @* begin
+    pe_word_idx = 5'd0;
+    pe_word_x3  = 6'd0;
+    pe_bit_idx  = 4'd0;
+    pe_bit_x3   = 6'd0;
+    for (idx = 0; idx < WORDS; idx = idx + 1) begin
+      if (pe_word_hot[idx]) begin
+        pe_word_idx = pe_word_idx | idx[4:0];
+        pe_word_x3  = pe_word_x3 | (idx[5:0] * 6'd3);
+        pe_bit_idx  = pe_bit_idx | pe_low_idx[idx*4+:4];
+        pe_bit_x3   = pe_bit_x3 | pe_low_x3[idx*6+:6];
+      end
+    end
+    for (idx = 0; idx < BM_W; idx = idx + 1) begin
+      pe_cleared[idx] = walk_work_reg[idx] & ~(pe_word_hot[idx/WORD_W] & pe_low_hot[idx]);
+    end
+  end
 
   // RB of bundle b is b x w modulo 1024
   function [9:0] bundle_rb;
@@ -391,35 +444,25 @@ module kpd_gather_map (
     end
   endfunction
 
-  // The word and bit selects pick scaled constants, not indices, so that the
-  // encoder and the multiply by w do not sit one after the other.
   always @* begin
-    pe_word     = {WORD_W{1'b0}};
-    pe_word_idx = 5'd0;
-    pe_word_rb  = 10'd0;
-    for (idx = 0; idx < WORDS; idx = idx + 1) begin
-      if (pe_word_hot[idx]) begin
-        pe_word     = pe_word | walk_work_reg[idx*WORD_W+:WORD_W];
-        pe_word_idx = pe_word_idx | idx[4:0];
-        pe_word_rb  = pe_word_rb | bundle_rb({idx[4:0], 4'd0}, slot_w_reg[walk_slot_reg]);
+    case (slot_w_reg[walk_slot_reg])
+      3'd2: begin
+        pe_word_rb = {pe_word_idx, 5'd0};
+        pe_bit_rb  = {5'd0, pe_bit_idx, 1'b0};
       end
-    end
-  end
-
-  assign pe_bit_hot = pe_word & ~(pe_word -{{(WORD_W - 1) {1'b0}}, 1'b1});
-
-  always @* begin
-    pe_bit_idx = 4'd0;
-    pe_bit_rb  = 10'd0;
-    for (idx = 0; idx < WORD_W; idx = idx + 1) begin
-      if (pe_bit_hot[idx]) begin
-        pe_bit_idx = pe_bit_idx | idx[3:0];
-        pe_bit_rb  = pe_bit_rb | bundle_rb(idx[8:0], slot_w_reg[walk_slot_reg]);
+      3'd3: begin
+        pe_word_rb = {pe_word_x3[5:0], 4'd0};
+        pe_bit_rb  = {4'd0, pe_bit_x3};
       end
-    end
-    for (idx = 0; idx < BM_W; idx = idx + 1) begin
-      pe_cleared[idx] = walk_work_reg[idx] & ~(pe_word_hot[idx/WORD_W] & pe_bit_hot[idx%WORD_W]);
-    end
+      3'd6: begin
+        pe_word_rb = {pe_word_x3[4:0], 5'd0};
+        pe_bit_rb  = {3'd0, pe_bit_x3, 1'b0};
+      end
+      default: begin
+        pe_word_rb = {1'b0, pe_word_idx, 4'd0};
+        pe_bit_rb  = {6'd0, pe_bit_idx};
+      end
+    endcase
   end
 
   assign pe_rb           = pe_word_rb + pe_bit_rb;
