@@ -12,7 +12,7 @@ module kpd_cfg_status #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                    result_event,
     input  wire                    dp_busy,
-    input  wire [            31:0] irq_status_clear,
+    input  wire                    irq_status_wr,
     input  wire                    irq_enable_wr,
     input  wire                    busy_cycles_wr,
     input  wire [      CAUSES-1:0] err_count_clear,
@@ -35,15 +35,28 @@ module kpd_cfg_status #(
   reg                  irq_reg;
 
   wire [         31:0] events;
+  wire [         31:0] status_kept;
+  wire [         31:0] status_cleared;
+  wire [         31:0] enable_written;
   wire [         31:0] irq_status_next;
   wire [         31:0] irq_enable_next;
+  wire                 irq_next;
 
   assign events = ({{(32 - CAUSES) {1'b0}}, err_event[CAUSES-1:0]} |
                    ({31'd0, result_event} << RESULT_BIT)) & IRQ_MASK;
 
   // a new event beats a clear of the same bit
-  assign irq_status_next = (irq_status_reg & ~irq_status_clear) | events;
-  assign irq_enable_next = irq_enable_wr ? (wr_data & IRQ_MASK) : irq_enable_reg;
+  assign status_kept = irq_status_reg | events;
+  assign status_cleared = (irq_status_reg & ~wr_data) | events;
+  assign enable_written = wr_data & IRQ_MASK;
+  assign irq_status_next = irq_status_wr ? status_cleared : status_kept;
+  assign irq_enable_next = irq_enable_wr ? enable_written : irq_enable_reg;
+
+  // The irq level is reduced for each of the three cases and only then
+  // selected, so the write strobes, which carry penable, come last. The
+  // strobes never rise together, as they decode different addresses.
+  assign irq_next = irq_status_wr ? |(status_cleared & irq_enable_reg) :
+      (irq_enable_wr ? |(status_kept & enable_written) : |(status_kept & irq_enable_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -53,7 +66,7 @@ module kpd_cfg_status #(
     end else begin
       irq_status_reg <= irq_status_next;
       irq_enable_reg <= irq_enable_next;
-      irq_reg        <= |(irq_status_next & irq_enable_next);
+      irq_reg        <= irq_next;
     end
   end
 
