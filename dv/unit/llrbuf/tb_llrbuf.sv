@@ -887,6 +887,67 @@ module tb_llrbuf;
     finish_test("four_cells_aligned");
   endtask
 
+  // index of the first beat after which a REG is left half received
+  function automatic int half_reg_beat(beat_t q[$]);
+    foreach (q[i]) if (!q[i].last && (q[i].re + q[i].nre) % 9 != 0) return i;
+    return -1;
+  endfunction
+
+  // cancelling the window that owns a half received REG drops the REG
+  task automatic test_cancel_partial_own();
+    beat_t q[$], head[$], rest[$];
+    int    split;
+    do_reset();
+    publish(1, 4, 100, 0, 0);
+    publish(1, 5, 100, 1, 1);
+    make_symbol(q, 1, 100, 0, 12, 4);
+    split = half_reg_beat(q);
+    if (split < 0) fail("stimulus has no half received REG");
+    head = q[0:split];
+    rest = q[split+1:$];
+    send(head, 0);
+    drain();
+    if (!p_valid[1]) fail("model holds no partial REG before the cancel");
+    cancel(1, 4);
+    if (p_valid[1]) fail("model kept the partial REG of the cancelled window");
+    q.delete();
+    make_symbol(q, 1, 100, 1, 12, 8);
+    send({rest, q}, 0);
+    drain();
+    if (m_framing != 0) fail($sformatf("model expects %0d framing errors", m_framing));
+    check_windows(1);
+    finish_test("cancel_partial_own");
+  endtask
+
+  // cancelling another context of the cell leaves the half received REG alone
+  task automatic test_cancel_partial_other();
+    beat_t q[$], head[$], rest[$];
+    int    split, split_prb;
+    do_reset();
+    publish(2, 1, 110, 0, 1);
+    publish(2, 6, 111, 0, 0);
+    make_symbol(q, 2, 110, 0, 12, 4);
+    split = half_reg_beat(q);
+    if (split < 0) fail("stimulus has no half received REG");
+    head = q[0:split];
+    rest = q[split+1:$];
+    send(head, 0);
+    drain();
+    if (!p_valid[2]) fail("model holds no partial REG before the cancel");
+    split_prb = p_prb[2];
+    cancel(2, 6);
+    if (!p_valid[2]) fail("model dropped the partial REG of another window");
+    q.delete();
+    make_symbol(q, 2, 110, 1, 12, 8);
+    send({rest, q}, 0);
+    drain();
+    if (m_framing != 0) fail($sformatf("model expects %0d framing errors", m_framing));
+    if (!m_rows.exists((2 * 8 + 1) * 1024 + split_prb))
+      fail("model wrote no row for the REG split by the cancel");
+    check_windows(2);
+    finish_test("cancel_partial_other");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -905,6 +966,8 @@ module tb_llrbuf;
     test_buffer_wait();
     test_read_during_write();
     test_four_cells_aligned();
+    test_cancel_partial_own();
+    test_cancel_partial_other();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "llrbuf unit tests failed");
     $finish;

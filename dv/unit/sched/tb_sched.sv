@@ -119,6 +119,14 @@ module tb_sched;
   bit        m_released  [32];
   int        m_order     [$];
   int        m_seq;
+  int        m_commits   [32];
+
+  // a context is due for release once it has nothing left to decode
+  function automatic bit release_due(int id);
+    if (!m_committed[id]) return 0;
+    if (m_c[id] + m_s[id] == 0) return 1;
+    return m_closed[id] && m_verdicts[id] == m_c[id] + m_s[id];
+  endfunction
 
   function automatic int next_entry(int id);
     if (m_issued[id] < m_c[id]) return m_issued[id];
@@ -198,6 +206,11 @@ module tb_sched;
   int        issued_ids[$];
   int        releases   [32];
   int        cancels    [32];
+  int        due_wait   [32];
+  bit        late       [32];
+
+  // cycles from a context becoming due to its release pulse, with none other due
+  localparam int RELEASE_LATENCY = 2;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -209,8 +222,25 @@ module tb_sched;
         crcq_count++;
       end
       if (crcq_count > 0 && $urandom_range(0, 99) < crcq_pop_pct) crcq_count--;
+      for (int id = 0; id < 32; id++) begin
+        if (release_due(id)) due_wait[id]++;
+        else due_wait[id] = 0;
+      end
+      if (release_valid && release_due(release_id) && due_wait[release_id] < RELEASE_LATENCY)
+        fail($sformatf("context %0d released %0d cycles after it became due", release_id,
+                       due_wait[release_id]));
+      for (int id = 0; id < 32; id++) begin
+        int ahead;
+        ahead = 0;
+        for (int other = 0; other < 32; other++) if (other != id && release_due(other)) ahead++;
+        if (!late[id] && due_wait[id] > RELEASE_LATENCY + ahead && !(release_valid && release_id == id)) begin
+          late[id] = 1;
+          fail($sformatf("context %0d due for %0d cycles and not released", id, due_wait[id]));
+        end
+      end
       if (release_valid) begin
         releases[release_id]++;
+        due_wait[release_id] = 0;
         if (!m_committed[release_id]) fail($sformatf("release of uncommitted context %0d", release_id));
         else if (m_c[release_id] + m_s[release_id] != 0 &&
                  !(m_closed[release_id] && m_verdicts[release_id] == m_c[release_id] + m_s[release_id]))
@@ -245,6 +275,9 @@ module tb_sched;
       m_released[id] = 0;
       releases[id] = 0;
       cancels[id] = 0;
+      m_commits[id] = 0;
+      due_wait[id] = 0;
+      late[id] = 0;
       m_c[id] = 0;
       m_s[id] = 0;
     end
@@ -306,6 +339,7 @@ module tb_sched;
     m_s[id] = s;
     m_issued[id] = 0;
     m_verdicts[id] = 0;
+    m_commits[id]++;
     m_order.push_back(id);
   endtask
 
@@ -374,7 +408,38 @@ module tb_sched;
     exp_jobs.delete();
   endtask
 
+  // close every open window, return a verdict for every decode, then check
+  // that each committed context was released exactly once
+  task automatic release_all();
+    int pending_ids[$];
+    foreach (m_order[i]) begin
+      int id;
+      id = m_order[i];
+      if (m_committed[id] && !m_closed[id]) progress(id, m_bound[id] ? m_buf[id] : -1, m_sym[id], 1'b1);
+    end
+    model_plan();
+    settle("closing");
+    foreach (m_order[i]) begin
+      int id;
+      id = m_order[i];
+      for (int k = m_verdicts[id]; k < m_issued[id]; k++) pending_ids.push_back(id);
+    end
+    pending_ids.shuffle();
+    foreach (pending_ids[i]) begin
+      verdict(pending_ids[i]);
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    for (int id = 0; id < 32; id++) begin
+      if (releases[id] != m_commits[id])
+        fail($sformatf("context %0d released %0d times in %0d commits", id, releases[id], m_commits[id]));
+      if (m_committed[id]) fail($sformatf("context %0d still committed at the end", id));
+    end
+    if (busy) fail("busy high after every verdict");
+  endtask
+
   task automatic finish_test(input string name);
+    release_all();
     if (fails_in_test == 0) begin
       $display("PASS %s", name);
       passed++;
