@@ -167,7 +167,9 @@ reason.
 
 The table is committed before any mutant is run. A row leaves it only when
 its mutant does not build or its line is gone, and a later draw (with a new
-seed) only appends rows. ``run --record`` writes the outcomes into the status
+seed) only appends rows. When a change above a row moves its unchanged text,
+the run reports it as ``line gone`` with the new place (``now at line N``),
+and only the line number of the row is updated. ``run --record`` writes the outcomes into the status
 column and leaves waived and equivalent rows alone.
 
 Table
@@ -391,7 +393,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - not yet run
    * - M21
      - ``rtl/gather/kpd_gather_map.v``
-     - 90
+     - 91
      - gather
      - data
      - ``job_nbc = {1'b0, job_l} + {job_l, 1'b0};``
