@@ -16,9 +16,9 @@ reported but does not fail the run.
    * - pnr
      - feature
      - Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level reset check are not set up yet. They belong to a release, not to every landing.
-   * - cancel-with-partial-reg
+   * - two-windows-cancelled
      - weakness
-     - No test cancels a window while its cell has a half-received REG, or cancels two windows of one slot.
+     - No test cancels two windows of one slot of one cell. Cancels with a half-received REG are tested in the LLR buffer bench.
    * - snapshot-write-during-job-read
      - weakness
      - No test writes a snapshot during every one of the scheduler's snapshot reads for a job. The write-priority rule is tested for descriptor reads and one snapshot read.
