@@ -3,11 +3,15 @@
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_PY    := $(ROOT)/dv/formal/run_formal.py
 
+# The bounded dispatcher proof takes about five minutes alone and several
+# times that while the other check groups load the machine.
+FORMAL_TIMEOUT ?= 2400
+
 .PHONY: formal formal-sim
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	TMPDIR=/tmp $(PYTHON) $(FORMAL_PY) --build $(FORMAL_BUILD)
+	TMPDIR=/tmp $(PYTHON) $(FORMAL_PY) --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT)
 
 # A clean run must finish without an assertion failure, and every planted
 # fault must stop the simulator on the property that the proof names for it.
