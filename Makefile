@@ -70,7 +70,7 @@ check-coverage:
 	@$(call run_logged,coverage)
 
 check-formal:
-	@$(call run_logged,formal); $(call run_logged,formal-sim)
+	@$(call run_logged,formal); $(call run_logged,formal-sim); $(call run_logged,mutants-proofs)
 
 check-mutants:
 	@$(call run_logged,mutants-ci)

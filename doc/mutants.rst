@@ -270,7 +270,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``crnti_found_reg <= 1'b1;``
      - test-plan
      - 20261220
-     - not yet run
+     - equivalent: dv/mutants/M08.sby, k-induction shows every output equal from reset, because each load clears the flag before it is read
    * - M09
      - ``rtl/plan/kpd_plan_load.v``
      - 272
@@ -280,7 +280,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``cs_qcl <= {(12 * `KPD_CELLS) {1'b1}};``
      - test-plan
      - 20261220
-     - not yet run
+     - waived: proof attempted but not completed. The QCL table is an output of kpd_plan_load and differs there after reset, so the unit-level miter fails (dv/mutants/M09.sby, task load). Pass 1 reads an entry only for a set with occasions, which needs that CORESET loaded first, but the pass-1 miter (task pass1, abc pdr) did not finish within the time limit
    * - M10
      - ``rtl/plan/kpd_plan_load.v``
      - 391
@@ -380,7 +380,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``release_id_reg    <= {ID_W{1'b1}};``
      - test-sched
      - 20261220
-     - not yet run
+     - equivalent: dv/mutants/M19.sby, k-induction shows every output equal from reset, with the release id compared only while ctx_release_valid is asserted
    * - M20
      - ``rtl/gather/kpd_gather.v``
      - 221
@@ -470,7 +470,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``root_spc   = 1'b1;``
      - test-scl
      - 20261220
-     - not yet run
+     - equivalent: dv/mutants/M28.eqy, proved for the legal root levels (log2 N from 5 to 9); other levels are outside the input's specified range
    * - M29
      - ``rtl/scl/kpd_scl_path.v``
      - 208

@@ -16,15 +16,76 @@ mutants:
 mutants-ci:
 	$(MUTANT_RUN) --units "$(strip $(MUTANT_UNITS))"
 
-# equivalence proofs of surviving mutants, each on its own copy
+# Equivalence proofs of surviving mutants. Every proof runs in its own folder
+# on copies, with the mutant made there by sed and checked before the run.
 MUTANT_PROOFS = $(MUTANT_BUILD)/proofs
+MUTANT_PROOF_IDS = M08 M19 M28
+MUTANT_DIR = $(ROOT)/dv/mutants
 
-mutants-proofs:
+.PHONY: $(addprefix mutants-proof-,$(MUTANT_PROOF_IDS) M09)
+
+mutants-proofs: $(addprefix mutants-proof-,$(MUTANT_PROOF_IDS))
+	@echo "mutant proofs passed: $(MUTANT_PROOF_IDS)"
+
+# A proof only counts when every task ends as its .sby expects.
+define sby_check
+	cd $(1) && sby -f $(2).sby > sby.log 2>&1 || { tail -20 $(1)/sby.log; echo "FAIL mutant_proof_$(2)"; exit 1; }
+	grep -q "DONE (PASS, rc=0)" $(1)/sby.log || { echo "FAIL mutant_proof_$(2): no passing task"; exit 1; }
+	@echo "PASS mutant_proof_$(2)"
+endef
+
+mutants-proof-M08:
+	rm -rf $(MUTANT_PROOFS)/M08
+	mkdir -p $(MUTANT_PROOFS)/M08/common
+	cp $(ROOT)/rtl/common/kpd_defs.vh $(MUTANT_PROOFS)/M08/common/
+	cp $(ROOT)/rtl/plan/kpd_plan_coreset.v $(ROOT)/rtl/plan/kpd_plan_load.v $(MUTANT_DIR)/M08_miter.sv \
+	  $(MUTANT_DIR)/M08.sby $(MUTANT_PROOFS)/M08/
+	sed -e "247s/crnti_found_reg <= 1.b0;/crnti_found_reg <= 1'b1;/" \
+	  -e 's/^module kpd_plan_load (/module kpd_plan_load_mutant (/' \
+	  $(ROOT)/rtl/plan/kpd_plan_load.v > $(MUTANT_PROOFS)/M08/mutant.v
+	sed -n 247p $(MUTANT_PROOFS)/M08/mutant.v | grep -q "crnti_found_reg <= 1'b1;"
+	$(call sby_check,$(MUTANT_PROOFS)/M08,M08)
+
+# M09 is waived, so its proof is not part of mutants-proofs. The pass-1
+# miter did not finish under abc pdr, and its time limit makes this target fail.
+mutants-proof-M09:
+	rm -rf $(MUTANT_PROOFS)/M09
+	mkdir -p $(MUTANT_PROOFS)/M09/common
+	cp $(ROOT)/rtl/common/kpd_defs.vh $(MUTANT_PROOFS)/M09/common/
+	cp $(ROOT)/dv/formal/kpd_ram_sp_stub.sv $(ROOT)/rtl/plan/kpd_plan_coreset.v $(ROOT)/rtl/plan/kpd_plan_load.v \
+	  $(ROOT)/rtl/plan/kpd_plan_snapshot.v $(ROOT)/rtl/plan/kpd_plan_qcl.v $(ROOT)/rtl/plan/kpd_plan_window.v \
+	  $(ROOT)/rtl/plan/kpd_plan_pass1.v $(MUTANT_DIR)/miter_reset.sv $(MUTANT_DIR)/M09.sby $(MUTANT_PROOFS)/M09/
+	sed -e "272s/cs_qcl <= {(12 \* \`KPD_CELLS) {1.b0}};/cs_qcl <= {(12 * \`KPD_CELLS) {1'b1}};/" \
+	  -e 's/^module kpd_plan_load (/module kpd_plan_load_mutant (/' \
+	  $(ROOT)/rtl/plan/kpd_plan_load.v > $(MUTANT_PROOFS)/M09/mutant_load.v
+	sed -n 272p $(MUTANT_PROOFS)/M09/mutant_load.v | grep -q "{1'b1}};"
+	sed -e 's/^module kpd_plan_pass1 (/module kpd_plan_pass1_mutant (/' \
+	  -e 's/^  kpd_plan_load u_load (/  kpd_plan_load_mutant u_load (/' \
+	  $(ROOT)/rtl/plan/kpd_plan_pass1.v > $(MUTANT_PROOFS)/M09/mutant_pass1.v
+	grep -q "kpd_plan_load_mutant u_load" $(MUTANT_PROOFS)/M09/mutant_pass1.v
+	$(call sby_check,$(MUTANT_PROOFS)/M09,M09)
+
+mutants-proof-M19:
+	rm -rf $(MUTANT_PROOFS)/M19
+	mkdir -p $(MUTANT_PROOFS)/M19/common
+	cp $(ROOT)/rtl/common/kpd_defs.vh $(MUTANT_PROOFS)/M19/common/
+	cp $(ROOT)/dv/formal/kpd_ram_sp_stub.sv $(ROOT)/rtl/sched/kpd_sched_age.v $(ROOT)/rtl/sched/kpd_sched.v \
+	  $(MUTANT_DIR)/M19_miter.sv $(MUTANT_DIR)/M19.sby $(MUTANT_PROOFS)/M19/
+	sed -e "403s/release_id_reg    <= {ID_W{1.b0}};/release_id_reg    <= {ID_W{1'b1}};/" \
+	  -e 's/^module kpd_sched (/module kpd_sched_mutant (/' \
+	  $(ROOT)/rtl/sched/kpd_sched.v > $(MUTANT_PROOFS)/M19/mutant.v
+	sed -n 403p $(MUTANT_PROOFS)/M19/mutant.v | grep -q "{ID_W{1'b1}};"
+	$(call sby_check,$(MUTANT_PROOFS)/M19,M19)
+
+mutants-proof-M28:
 	rm -rf $(MUTANT_PROOFS)/M28
 	mkdir -p $(MUTANT_PROOFS)/M28/mutant $(MUTANT_PROOFS)/M28/rtl
 	cp -r $(ROOT)/rtl/common $(ROOT)/rtl/scl $(MUTANT_PROOFS)/M28/rtl/
-	cp $(ROOT)/dv/mutants/M28_wrap.v $(MUTANT_PROOFS)/M28/wrap.v
-	cp $(ROOT)/dv/mutants/M28.eqy $(MUTANT_PROOFS)/M28/
-	sed '143s/root_spc   = 1.b0;/root_spc   = 1'"'"'b1;/' $(ROOT)/rtl/scl/kpd_scl_node.v > $(MUTANT_PROOFS)/M28/mutant/kpd_scl_node.v
-	grep -q "root_spc   = 1'b1;" $(MUTANT_PROOFS)/M28/mutant/kpd_scl_node.v
-	cd $(MUTANT_PROOFS)/M28 && eqy -f -j 6 M28.eqy
+	cp $(MUTANT_DIR)/M28_wrap.v $(MUTANT_PROOFS)/M28/wrap.v
+	cp $(MUTANT_DIR)/M28.eqy $(MUTANT_PROOFS)/M28/
+	sed "143s/root_spc   = 1.b0;/root_spc   = 1'b1;/" $(ROOT)/rtl/scl/kpd_scl_node.v > $(MUTANT_PROOFS)/M28/mutant/kpd_scl_node.v
+	sed -n 143p $(MUTANT_PROOFS)/M28/mutant/kpd_scl_node.v | grep -q "root_spc   = 1'b1;"
+	cd $(MUTANT_PROOFS)/M28 && eqy -f -j 6 M28.eqy > eqy.log 2>&1 || { tail -20 $(MUTANT_PROOFS)/M28/eqy.log; echo "FAIL mutant_proof_M28"; exit 1; }
+	! grep -q "Failed to prove\|Could not prove" $(MUTANT_PROOFS)/M28/eqy.log || { echo "FAIL mutant_proof_M28: unproved partitions"; exit 1; }
+	grep -q "Successfully proved designs equivalent" $(MUTANT_PROOFS)/M28/eqy.log || { echo "FAIL mutant_proof_M28: no final verdict"; exit 1; }
+	@echo "PASS mutant_proof_M28"
