@@ -200,7 +200,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b0} << start_cell) : {`KPD_CELLS{1'b0}};``
      - test-cfg
      - 20261220
-     - not yet run
+     - killed by test-cfg (assertion a_copy_keeps_commit)
    * - M02
      - ``rtl/plan/kpd_plan_hash.v``
      - 173
@@ -210,7 +210,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``div_dividend <= {18'd0, (step_reg == H_AMOD) ? seed_reg : mult_reg};``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_nce_odd failed)
    * - M03
      - ``rtl/plan/kpd_plan_hash.v``
      - 213
@@ -220,7 +220,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (bit_reg != 3'd0) begin``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_main_path failed)
    * - M04
      - ``rtl/plan/kpd_plan_list.v``
      - 192
@@ -230,7 +230,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign rolled = (state_reg == L_ROLL) || !data_wait_reg && (dirty_reg == 64'd0);``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_main_path failed)
    * - M05
      - ``rtl/plan/kpd_plan_list.v``
      - 312
@@ -240,7 +240,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (dec_count_reg == {1'b1, m_limit}) begin``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_uss_120_rollback failed)
    * - M06
      - ``rtl/plan/kpd_plan_list.v``
      - 386
@@ -250,7 +250,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``data_en_reg <= 1'b0;``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_merge_then_rollback failed)
    * - M07
      - ``rtl/plan/kpd_plan_load.v``
      - 202
@@ -260,7 +260,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wire [5:0] set_slot = {1'b0, cell_index, 3'd0} - {3'd0, cell_index, 1'b0} + {2'd0, set_reg};``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_qcl_typed failed)
    * - M08
      - ``rtl/plan/kpd_plan_load.v``
      - 247
@@ -290,7 +290,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (cs_basic_ok && cs_interleaved && cs_bundle_ok && cs_ilv_code == 2'd3) begin``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_geometry failed)
    * - M11
      - ``rtl/plan/kpd_plan_pass1.v``
      - 458
@@ -300,7 +300,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``set_occ[(cell_reg*10+index)*14+:14] <= set_occ[(cell_reg*10-index)*14+:14] &``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_geometry failed)
    * - M12
      - ``rtl/plan/kpd_plan_pass2.v``
      - 222
@@ -310,7 +310,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``{5'd0, coreset, 1'b1} + 8'd4;``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_main_path failed)
    * - M13
      - ``rtl/plan/kpd_plan_pass2.v``
      - 466
@@ -320,7 +320,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``hash_start_reg <= 1'b0;``
      - test-plan
      - 20261220
-     - not yet run
+     - killed by test-plan (test plan_main_path failed)
    * - M14
      - ``rtl/llrbuf/kpd_llrbuf_gearbox.v``
      - 74
@@ -330,7 +330,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign start = (beat_re != 4'd0);``
      - test-llrbuf
      - 20261220
-     - not yet run
+     - killed by test-llrbuf (test reg_assembly failed)
    * - M15
      - ``rtl/llrbuf/kpd_llrbuf_gearbox.v``
      - 112
@@ -340,7 +340,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``(pend_ctx_reg[cancel_cell] != cancel_ctx);``
      - test-llrbuf
      - 20261220
-     - not yet run
+     - killed by test-llrbuf (test cancel_partial_own failed) after a test was added for it
    * - M16
      - ``rtl/llrbuf/kpd_llrbuf_window.v``
      - 132
@@ -350,7 +350,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``cancelled_reg <= cancelled_reg & entry_cancel_hit;``
      - test-llrbuf
      - 20261220
-     - not yet run
+     - killed by test-llrbuf (test cancel_before failed)
    * - M17
      - ``rtl/sched/kpd_sched.v``
      - 383
@@ -360,7 +360,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``next_valid_reg[ctx] <= 1'b1;``
      - test-sched
      - 20261220
-     - not yet run
+     - killed by test-sched (test ready_by_symbol failed)
    * - M18
      - ``rtl/sched/kpd_sched.v``
      - 388
@@ -370,7 +370,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (verdict_valid & (verdict_id != ctx[ID_W-1:0])) begin``
      - test-sched
      - 20261220
-     - not yet run
+     - killed by test-sched (assertion a_release_answered) after a test was added for it
    * - M19
      - ``rtl/sched/kpd_sched.v``
      - 403
@@ -390,7 +390,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign beat_fire = beat_avail | (~out_valid_reg | m_ready);``
      - test-gather
      - 20261220
-     - not yet run
+     - killed by test-gather (test noninterleaved_every_al failed)
    * - M21
      - ``rtl/gather/kpd_gather_map.v``
      - 91
@@ -400,7 +400,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``job_nbc = {1'b0, job_l} - {job_l, 1'b0};``
      - test-gather
      - 20261220
-     - not yet run
+     - killed by test-gather (test interleaved_bundle_2 failed)
    * - M22
      - ``rtl/rr/kpd_rr.v``
      - 95
@@ -410,7 +410,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``.start        (in_fire | s_first),``
      - test-rr
      - 20261220
-     - not yet run
+     - killed by test-rr (test k36_al1 failed)
    * - M23
      - ``rtl/rr/kpd_rr.v``
      - 144
@@ -420,7 +420,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wr_addr_reg <= s_first ? beat_count_reg[4:0] : 5'd0;``
      - test-rr
      - 20261220
-     - not yet run
+     - killed by test-rr (test k36_al1 failed)
    * - M24
      - ``rtl/rr/kpd_rr.v``
      - 209
@@ -430,7 +430,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if ({1'b1, seq_index} >= e_len) src_option = SRC_MAX;``
      - test-rr
      - 20261220
-     - not yet run
+     - killed by test-rr (test puncture_threshold_7_16 failed)
    * - M25
      - ``rtl/scl/kpd_scl_dec.v``
      - 289
@@ -440,7 +440,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign slice_shift = is_rate1 ? 5'd0 : is_spc ? 5'd1 : (5'b11111 << look_level);``
      - test-scl
      - 20261220
-     - not yet run
+     - killed by test-scl (test py3gpp_noiseless failed)
    * - M26
      - ``rtl/scl/kpd_scl_dec.v``
      - 457
@@ -450,7 +450,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (state_reg != ST_NODE_EX) begin``
      - test-scl
      - 20261220
-     - not yet run
+     - killed by test-scl (test model_noisy_n32 failed)
    * - M27
      - ``rtl/scl/kpd_scl_dec.v``
      - 517
@@ -460,7 +460,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``split_reg <= is_spc ? {{(SPLIT_W - 1) {1'b0}}, 1'b0} : {SPLIT_W{1'b0}};``
      - test-scl
      - 20261220
-     - not yet run
+     - killed by test-scl (test model_noisy_n32 failed)
    * - M28
      - ``rtl/scl/kpd_scl_node.v``
      - 143
@@ -480,7 +480,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``metric = metric & s_cand_pm[parent_index*PM_W+:PM_W];``
      - test-scl
      - 20261220
-     - not yet run
+     - killed by test-scl (test model_noiseless failed)
    * - M30
      - ``rtl/crc/kpd_crc.v``
      - 348
@@ -490,4 +490,4 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``set_pick  = (|(set_match & set_css_reg)) ? set_match : (set_match & set_css_reg);``
      - test-crc
      - 20261220
-     - not yet run
+     - killed by test-crc (test two_rntis failed)

@@ -71,7 +71,8 @@ outright, and then four groups in parallel:
 - `make coverage`: line and branch coverage of the RTL with the test plan's
   cover points;
 - `make formal` and `make formal-sim`: the proofs, and the same properties as
-  concurrent assertions in the simulator;
+  concurrent assertions in the simulator, with `make mutants-proofs` (the
+  equivalence proofs of the mutants that no test can kill);
 - `make mutants-ci`: the mutant table run against each unit's own tests.
 
 It ends with one `N passed, M failed` line. A test listed in
