@@ -1,10 +1,12 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it. They worked
-concrete cases through it and kept only faults they could show. Each row
-gives the failing case, its severity, what the design does about it and the
-test or run that covers it.
+The plan was reviewed twice before the design work it covers. Each review
+started from the requirements and the plan alone, worked concrete cases
+through the plan step by step (operations meeting on one state, full queues,
+errors and resets in mid-operation), recomputed its budgets and kept only the
+faults that a failing case could show. Each row gives the failing case, its
+severity, what the design does about it and the test or run that covers it.
 
 First review
 ------------

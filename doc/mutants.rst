@@ -17,7 +17,7 @@ There are 30 mutants, drawn once from the lines of the eight units
 generated tables and the top level are not drawn from. The draw is made by
 ``dv/scripts/mutants.py``::
 
-   python3 dv/scripts/mutants.py draw --count 30 --seed 7
+   python3 dv/scripts/mutants.py draw --count 30 --seed 20261220
 
 A candidate line holds logic (an assignment, a condition or part of an
 expression) and at least one operator of the list below applies to it.
