@@ -257,6 +257,17 @@ module tb_sched;
     job_ready <= ($urandom_range(0, 99) < ready_pct);
   end
 
+  // cycle stamps of commits and jobs
+  int unsigned cycle_count = 0;
+  int unsigned commit_cycle;
+  int unsigned job_cycle;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (commit_valid && commit_ready) commit_cycle = cycle_count;
+    if (job_valid && job_ready) job_cycle = cycle_count;
+  end
+
   // ---------------------------------------------------------------------
   // stimulus helpers
   // ---------------------------------------------------------------------
@@ -449,6 +460,60 @@ module tb_sched;
     end
   endtask
 
+  // one C-list descriptor on CORESET coreset, ready at symbol 0, and a fresh snapshot
+  task automatic write_one(input int id, input int coreset);
+    bit [63:0] d;
+    d = {$urandom, $urandom};
+    d[63:53] = '0;
+    d[34] = 1'b0;
+    d[9:6] = 4'd0;
+    d[1:0] = 2'(coreset);
+    m_desc[id][0] = d;
+    @(negedge clk);
+    desc_wr_en = 1'b1;
+    desc_wr_addr = {id[4:0], 6'd0};
+    desc_wr_data = d;
+    for (int w = 0; w < 64; w++) begin
+      m_snap[id][w] = $urandom;
+      @(negedge clk);
+      desc_wr_en = 1'b0;
+      snap_wr_en = 1'b1;
+      snap_wr_addr = {id[4:0], 6'(w)};
+      snap_wr_data = m_snap[id][w];
+    end
+    @(negedge clk);
+    snap_wr_en = 1'b0;
+  endtask
+
+  // Commits a one-decode context, writes one snapshot word offset cycles after
+  // the commit is taken (none for offset 0) and returns the cycles to the job.
+  task automatic job_with_write(input int id, input int offset, input int write_id, input int word,
+                                output int latency);
+    bit [31:0] data;
+    data = $urandom;
+    fork
+      begin
+        commit(id, 1, 0);
+        progress(id, id % 4, 0, 1'b1);
+      end
+      if (offset > 0) begin
+        do @(posedge clk); while (!(commit_valid && commit_ready));
+        repeat (offset) @(negedge clk);
+        snap_wr_en = 1'b1;
+        snap_wr_addr = {write_id[4:0], 6'(word)};
+        snap_wr_data = data;
+        m_snap[write_id][word] = data;
+        @(negedge clk);
+        snap_wr_en = 1'b0;
+      end
+    join
+    model_plan();
+    settle($sformatf("write at +%0d to context %0d word %0d", offset, write_id, word));
+    latency = int'(job_cycle) - int'(commit_cycle);
+    verdict(id);
+    repeat (4) @(negedge clk);
+  endtask
+
   // ---------------------------------------------------------------------
   // tests
   // ---------------------------------------------------------------------
@@ -597,6 +662,73 @@ module tb_sched;
     finish_test("random_mix");
   endtask
 
+  // A snapshot write on each cycle from the commit to the job. Writes to the words
+  // that the job reads, in another context, and to words of its own context that
+  // it does not read, must leave the job's geometry as its own snapshot gives it.
+  // A write that meets a read delays the job, which shows the read was hit.
+  task automatic test_snapshot_write_during_read();
+    int base;
+    int latency;
+    int other;
+    int met[$];
+    string delays;
+    int read_words[6];
+    int unread_words[3];
+    do_reset();
+    ready_pct = 100;
+    other = 13;
+    write_one(other, 0);
+
+    // baseline, no write
+    write_one(2, 1);
+    job_with_write(2, 0, 0, 0, base);
+    if (base <= 0) fail($sformatf("job %0d cycles after its commit", base));
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = 1; offset <= base + 2; offset++) begin
+        for (int slot = 0; slot < (pass == 0 ? 6 : 3); slot++) begin
+          int id;
+          int coreset;
+          id = (offset + slot) % 8;
+          coreset = (offset + slot) % 3;
+          read_words = '{1, 2, 20 + 4 * coreset, 21 + 4 * coreset, 22 + 4 * coreset, 23 + 4 * coreset};
+          unread_words = '{0, 3, 20 + 4 * ((coreset + 1) % 3)};
+          write_one(id, coreset);
+          if (pass == 0) job_with_write(id, offset, other, read_words[slot], latency);
+          else job_with_write(id, offset, id, unread_words[slot], latency);
+          if (latency != base && !(offset inside {met})) begin
+            met.push_back(offset);
+            delays = {delays, $sformatf(" +%0d (%0d)", offset, latency - base)};
+          end
+          if (latency < base) fail($sformatf("job %0d cycles after its commit, %0d without a write", latency, base));
+        end
+      end
+    end
+    $display("  snapshot_write_during_read: job %0d cycles after its commit, delayed by a write at%s",
+             base, delays);
+    if (met.size() == 0) fail("no snapshot write delayed a job, so no write met a read");
+
+    // the other context holds every word written to it
+    for (int k = 0; k < 3; k++) begin
+      m_desc[other][k] = {$urandom, $urandom};
+      m_desc[other][k][63:53] = '0;
+      m_desc[other][k][34] = 1'b0;
+      m_desc[other][k][9:6] = 4'd0;
+      m_desc[other][k][1:0] = 2'(k);
+      @(negedge clk);
+      desc_wr_en = 1'b1;
+      desc_wr_addr = {5'(other), 6'(k)};
+      desc_wr_data = m_desc[other][k];
+    end
+    @(negedge clk);
+    desc_wr_en = 1'b0;
+    commit(other, 3, 0);
+    progress(other, 1, 0, 1'b1);
+    model_plan();
+    settle("context written during the sweep");
+    finish_test("snapshot_write_during_read");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -608,6 +740,7 @@ module tb_sched;
     test_crcq_backpressure();
     test_write_priority();
     test_random_mix();
+    test_snapshot_write_during_read();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sched unit tests failed");
     $finish;
