@@ -1,4 +1,5 @@
 // Top-level harness: drives kpd_top from case files and checks it decode by decode against the model
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -78,6 +79,7 @@ class Bench {
   void on_plan_request();
   void on_window();
   void on_cancel();
+  void cancel_at_commit();
   bool planner_idle();
   uint64_t work_bound();
   void on_snapshot_write();
@@ -94,6 +96,9 @@ class Bench {
   void clear_in_flight();
   void check_apb_read(const tb::Event& event, uint32_t data);
   void check_first_cycle();
+  void check_cancel_pairs();
+  void log_first_beat(const tb::LlrBeat& beat);
+  void check_cancel_meetings();
 
   const tb::Case& test_;
   Options options_;
@@ -137,6 +142,7 @@ class Bench {
   int plan_untimed_ = 0;
   int early_eligible_ = 0;
   std::array<int, 3> cancel_categories_{};  // cancelled before, during and after the window's input
+  std::map<std::pair<int, uint64_t>, std::vector<int>> cancelled_by_slot_;  // keyed by cell and tick cycle
 
   // first cycle after a reset
   bool first_check_ = false;
@@ -160,6 +166,20 @@ class Bench {
   int results_ = 0;
   int verdicts_ = 0;
   std::vector<uint64_t> perf_cycles_;
+
+  // Published windows in order, for the cycles at which a cancel meets a
+  // publish or a window's first beat.
+  struct WindowTimes {
+    int cell = 0;
+    int context = 0;
+    int slot = 0;
+    int first_symbol = 0;
+    int last_symbol = 0;
+    uint64_t publish = 0;
+    int64_t first_beat = -1;
+    int64_t cancel = -1;
+  };
+  std::vector<WindowTimes> window_times_;
 };
 
 Bench::Bench(const tb::Case& test, const Options& options)
@@ -376,6 +396,7 @@ void Bench::sample() {
   // Windows and cancels go first, so a beat in the same cycle sees them.
   if (t.probe_dp_rst_n && t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
   if (t.probe_dp_rst_n && t.probe_win_valid && t.probe_win_ready) on_window();
+  if (t.probe_dp_rst_n && t.probe_commit_valid && t.probe_commit_ready) cancel_at_commit();
   if (t.probe_dp_rst_n && t.probe_cancel_valid) on_cancel();
 
   // LLR stream
@@ -388,6 +409,7 @@ void Bench::sample() {
       trace("beat cell " + std::to_string(beat.cell()) + " slot " + std::to_string(beat.slot()) + " sym " +
             std::to_string(beat.symbol()) + " prb " + std::to_string(beat.prb()) + (beat.last ? " tlast" : ""));
     }
+    log_first_beat(llr_queue_.front());
     reference_.beat(llr_queue_.front());
     llr_queue_.pop_front();
     llr_valid_ = false;
@@ -566,6 +588,8 @@ void Bench::on_window() {
   tb::RefContext* expected = expected_windows_[cell].front();
   expected_windows_[cell].pop_front();
   reference_.publish(*expected);
+  window_times_.push_back({cell, expected->context, expected->slot, expected->first_symbol, expected->last_symbol,
+                           cycle_});
   if (expected->idle_planner) {
     ++plan_timed_;
     plan_latency_max_ = std::max(plan_latency_max_, cycle_ - expected->tick_cycle);
@@ -587,6 +611,19 @@ void Bench::on_cancel() {
   progress_ = true;
   trace("cancel cell " + std::to_string(t.probe_cancel_cell) + " ctx " + std::to_string(t.probe_cancel_ctx));
   reference_.cancel(t.probe_cancel_cell, t.probe_cancel_ctx);
+  for (auto window = window_times_.rbegin(); window != window_times_.rend(); ++window)
+    if (window->cell == t.probe_cancel_cell && window->context == t.probe_cancel_ctx) {
+      window->cancel = static_cast<int64_t>(cycle_);
+      break;
+    }
+}
+
+// A commit with no decodes is the cancel, so a beat in the same cycle already
+// finds the window cancelled. The pulse to kpd_llrbuf follows it.
+void Bench::cancel_at_commit() {
+  Vtb_top& t = *top_;
+  tb::RefContext* context = reference_.find(t.probe_commit_cell, t.probe_commit_ctx);
+  if (context != nullptr && context->decodes.empty()) reference_.cancel(t.probe_commit_cell, t.probe_commit_ctx);
 }
 
 // The planner is idle when no tick waits and every planned window is committed.
@@ -649,6 +686,7 @@ void Bench::on_commit() {
   if (context->decodes.empty()) {
     int category = context->closed ? 2 : context->rows > 0 ? 1 : 0;
     ++cancel_categories_[category];
+    cancelled_by_slot_[{cell, context->tick_cycle}].push_back(category);
   }
   // a cancelled context is released at once and needs no verdict
 }
@@ -969,6 +1007,74 @@ void Bench::check_drain() {
   model_hits_.clear();
 }
 
+// Slots of one cell with two or more cancelled windows, sorted by when the cancel
+// met their input: all before it, all after it, or across it.
+void Bench::check_cancel_pairs() {
+  std::array<int, 3> kinds{};
+  for (const auto& entry : cancelled_by_slot_) {
+    const std::vector<int>& categories = entry.second;
+    if (categories.size() < 2) continue;
+    bool all_before = std::all_of(categories.begin(), categories.end(), [](int c) { return c == 0; });
+    bool all_after = std::all_of(categories.begin(), categories.end(), [](int c) { return c == 2; });
+    ++kinds[all_before ? 0 : all_after ? 2 : 1];
+  }
+  std::printf("  %s: slots with two or more windows cancelled before/during/after their input: %d/%d/%d\n",
+              test_.name.c_str(), kinds[0], kinds[1], kinds[2]);
+  if (kinds[0] == 0 || kinds[1] == 0 || kinds[2] == 0)
+    error("the stimulus did not cancel two windows of one slot before, during and after their input");
+}
+
+// The first beat that a published window of the cell covers, whatever becomes of it
+void Bench::log_first_beat(const tb::LlrBeat& beat) {
+  for (WindowTimes& window : window_times_) {
+    if (window.cell != beat.cell() || window.slot != beat.slot() || beat.symbol() < window.first_symbol ||
+        beat.symbol() > window.last_symbol)
+      continue;
+    if (window.first_beat < 0) window.first_beat = static_cast<int64_t>(cycle_);
+  }
+}
+
+// Offsets from each cancel to the first beat of the cancelled window, to the first
+// beat of the cell's next window, and to the nearest publish of any cell. The case
+// sweeps its timing so that the first two meet the cancel in the same cycle.
+void Bench::check_cancel_meetings() {
+  constexpr int64_t kSpan = 8;
+  std::map<int64_t, int> own;
+  std::map<int64_t, int> next;
+  int64_t nearest_publish = -1;
+  for (size_t i = 0; i < window_times_.size(); ++i) {
+    const WindowTimes& cancelled = window_times_[i];
+    if (cancelled.cancel < 0) continue;
+    if (cancelled.first_beat >= 0 && std::abs(cancelled.first_beat - cancelled.cancel) <= kSpan)
+      ++own[cancelled.first_beat - cancelled.cancel];
+    for (size_t j = i + 1; j < window_times_.size(); ++j) {
+      const WindowTimes& later = window_times_[j];
+      if (later.cell != cancelled.cell || later.cancel >= 0) continue;
+      if (later.first_beat >= 0 && std::abs(later.first_beat - cancelled.cancel) <= kSpan)
+        ++next[later.first_beat - cancelled.cancel];
+      break;
+    }
+    for (const WindowTimes& window : window_times_) {
+      int64_t distance = std::abs(static_cast<int64_t>(window.publish) - cancelled.cancel);
+      if (nearest_publish < 0 || distance < nearest_publish) nearest_publish = distance;
+    }
+  }
+  auto show = [](const std::map<int64_t, int>& offsets) {
+    std::string text;
+    for (const auto& entry : offsets)
+      text += " " + std::to_string(entry.first) + "(" + std::to_string(entry.second) + ")";
+    return text.empty() ? std::string(" none") : text;
+  };
+  std::printf("  %s: first beat of the cancelled window, cycles after its cancel:%s\n", test_.name.c_str(),
+              show(own).c_str());
+  std::printf("  %s: first beat of the cell's next window, cycles after the cancel:%s\n", test_.name.c_str(),
+              show(next).c_str());
+  std::printf("  %s: nearest window publish to a cancel: %lld cycles\n", test_.name.c_str(),
+              static_cast<long long>(nearest_publish));
+  if (!own.count(0)) error("no cancel met the first beat of its own window in the same cycle (stimulus)");
+  if (!next.count(0)) error("no cancel met the first beat of the cell's next window in the same cycle (stimulus)");
+}
+
 uint64_t Bench::decoder_cycles() const {
   uint64_t worst = 0;
   for (uint64_t cycles : perf_cycles_) worst = std::max(worst, cycles);
@@ -1014,6 +1120,8 @@ bool Bench::run(std::string& why) {
     if (cancel_categories_[0] == 0 || cancel_categories_[1] == 0 || cancel_categories_[2] == 0)
       error("the stimulus did not cancel a window before, during and after its input");
   }
+  if (test_.option("cancel_pairs", 0) != 0) check_cancel_pairs();
+  if (test_.option("cancel_meetings", 0) != 0) check_cancel_meetings();
   if (test_.option("early_issue", 0) != 0) {
     std::printf("  %s: %d decodes of occasions ending before their window's last symbol\n", test_.name.c_str(),
                 early_eligible_);
