@@ -948,6 +948,48 @@ module tb_llrbuf;
     finish_test("cancel_partial_other");
   endtask
 
+  // a publish and a cancel taken in the same cycle
+  task automatic publish_with_cancel(input int cell_no, input int ctx, input int slot, input int first,
+                                     input int last, input int cancel_cell_no, input int cancel_ctx_no);
+    bit met;
+    met = 0;
+    fork
+      publish(cell_no, ctx, slot, first, last);
+      cancel(cancel_cell_no, cancel_ctx_no);
+      begin
+        @(negedge clk);
+        @(posedge clk);
+        met = win_valid && win_ready && cancel_valid;
+      end
+    join
+    if (!met) fail($sformatf("publish of %0d and cancel of %0d not in one cycle", cell_no * 8 + ctx,
+                             cancel_cell_no * 8 + cancel_ctx_no));
+  endtask
+
+  // The cancelled window is the head, then it sits behind an open window, then
+  // the publish is for another cell. Beats follow for every window.
+  task automatic test_cancel_meets_publish();
+    beat_t q[$];
+    do_reset();
+    publish(0, 1, 120, 0, 1);
+    publish_with_cancel(0, 2, 120, 2, 2, 0, 1);
+    for (int s = 0; s <= 2; s++) make_symbol(q, 0, 120, s, 8, 8);
+    send(q, 0);
+    drain();
+
+    publish(1, 3, 121, 0, 0);
+    publish(1, 4, 121, 1, 1);
+    publish_with_cancel(1, 5, 121, 2, 2, 1, 4);
+    publish_with_cancel(2, 0, 121, 0, 0, 1, 3);
+    q.delete();
+    for (int s = 0; s <= 2; s++) make_symbol(q, 1, 121, s, 8, 8);
+    make_symbol(q, 2, 121, 0, 8, 8);
+    send(q, 0);
+    drain();
+    check_windows(3);
+    finish_test("cancel_meets_publish");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -968,6 +1010,7 @@ module tb_llrbuf;
     test_four_cells_aligned();
     test_cancel_partial_own();
     test_cancel_partial_other();
+    test_cancel_meets_publish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "llrbuf unit tests failed");
     $finish;
