@@ -16,15 +16,15 @@ reported but does not fail the run.
    * - pnr
      - feature
      - Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level reset check are not set up yet. They belong to a release, not to every landing.
-   * - two-windows-cancelled
-     - weakness
-     - No test cancels two windows of one slot of one cell. Cancels with a half-received REG are tested in the LLR buffer bench.
-   * - snapshot-write-during-job-read
-     - weakness
-     - No test writes a snapshot during every one of the scheduler's snapshot reads for a job. The write-priority rule is tested for descriptor reads and one snapshot read.
    * - cancelled-window-queue-slot
      - weakness
-     - A cancelled window keeps its entry in the cell's 8-entry window queue until it reaches the head. If the planner reuses that context quickly, window publishing can stall until then. No test reaches it.
+     - A cancelled window keeps its entry in the cell's 8-entry window queue until it reaches the head. If the planner reuses that context quickly, window publishing can stall until then. ``top/cancel_reuse_context`` reaches it.
+   * - top_cancel_reuse_context
+     - test
+     - Once the cancelled entries behind an open window fill the cell's window queue, the next slot is never published, so its input is held and ``s_axis_llr_tready`` stays low past the bound (``make test-top``). The model publishes that slot at once, and its input closes the open windows early. This is the issue ``cancelled-window-queue-slot`` above.
+   * - top_cancel_tick_before_release
+     - test
+     - When a cell ticks again while its previous slot is still in pass 1, the RTL runs the previous slot's pass 2 before the new request's pass 1 and gives the new slot a context that a cancel freed after its request was taken. The specification (Planning, and Contexts, snapshots and windows) asks for the new pass 1 first and the lowest context free when the request was taken (``make test-top``).
    * - dispatcher-proof-depth
      - weakness
      - Nine of the ten dispatcher properties are proved only to 30 cycles from reset (``make formal``). The FIFO, scheduler and LLR-buffer properties are unbounded.

@@ -113,8 +113,20 @@ Planning
      - ``plan/crossing_occasion``, ``plan/context_exhaustion``, ``plan/burst_requests``
      - ``plan_occasion_crossing``, ``plan_occasion_overflow``
    * - Cancelled context (no decodes) and release
-     - ``plan/context_exhaustion``, ``sched/zero_cancel``, ``top/cancelled_window``
+     - ``plan/context_exhaustion``, ``sched/zero_cancel``, ``top/cancelled_window``, ``top/two_windows_cancelled``
      - ``plan_commit_cancel``, ``plan_context_release``
+   * - Context choice when a cancelled context is freed, reuse while its window is still queued
+     - ``top/cancel_tick_before_release``, ``top/cancel_reuse_context``
+     -
+
+A context freed by a cancel may be taken only by a plan request taken after
+the release. ``top/cancel_tick_before_release`` ticks the cell's next slot
+while the first slot is still in pass 1, so the second slot's windows must
+take other contexts. ``top/cancel_reuse_context`` ticks each slot after the
+previous slot's cancels, while the cancelled windows still wait behind an
+open window in the cell's window queue, and goes on until a slot finds eight
+entries in that queue. Its later slots must publish and take their input
+behind the cancelled entries.
 
 LLR buffers
 -----------
@@ -139,11 +151,39 @@ LLR buffers
      - ``llrbuf/hold``, ``llrbuf/buffer_wait``, ``llrbuf/four_cells_aligned``
      - ``llrbuf_input_held``
    * - Cancel before, during and after input
-     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``top/cancelled_window``. Not yet tested: a cancel while the cell has a half-received REG, and two windows of one slot cancelled
+     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``llrbuf/cancel_partial_own``, ``llrbuf/cancel_partial_other``, ``top/cancelled_window``, ``top/two_windows_cancelled``
      - ``llrbuf_cancel``
+   * - Cancel in the same cycle as a publish or as a window's first beat
+     - ``llrbuf/cancel_meets_publish``, ``top/cancel_meets_beat``
+     -
    * - Reads while later symbols are written, unwritten rows
      - ``llrbuf/read_during_write``
      - ``llrbuf_read_refused``, ``llrbuf_row_unwritten``
+
+``top/two_windows_cancelled`` cancels two windows of one slot, one whose
+candidates all have K > E and one whose only aggregation level exceeds
+N_CCE. Its four slots place the cancel before the input of both windows,
+during the first and before the second, after the first and during the
+second, and after both. The harness sorts every slot with two cancelled
+windows into these kinds (both before, across, both after) and fails unless
+each kind occurs.
+
+The reference takes a window as cancelled in the cycle that its commit with
+no decodes is taken, because that commit is the cancel. The cancel pulse
+reaches ``kpd_llrbuf`` one cycle later. Where a cancel meets the input depends
+on the planner's internal timing, so ``top/cancel_meets_beat`` sweeps it. It
+runs one slot 26 times, starting the beats one cycle later each time, first
+with the cancelled window's input and then without it. The first beat of the
+cancelled window, and then the first beat of the cell's next window, land
+from 6 cycles before to 7 cycles after the cancel pulse. The harness reports
+the offsets reached and fails unless both kinds of beat meet the cancel pulse
+in its own cycle. A cancel cannot meet a publish at the top level, because the
+planner commits at the end of pass 2 and publishes its next window only after
+the reads of another pass 1. The nearest publish to a cancel in
+``top/cancel_meets_beat`` is 379 cycles away, as ``make test-top`` prints it.
+``llrbuf/cancel_meets_publish`` therefore drives a publish and a
+cancel into the same cycle, with the cancelled window at the head of the
+queue, behind an open window, and in another cell.
 
 Scheduling
 ----------
@@ -164,9 +204,20 @@ Scheduling
    * - CRC queue full and job backpressure
      - ``sched/crcq_backpressure``, ``top/backpressure``
      - ``sched_crc_queue_full``, ``sched_job_stalled``
-   * - Descriptor writes over reads, jobs without a buffer
-     - ``sched/write_priority``, ``sched/random_mix``. Not yet tested: snapshot writes during every snapshot read of a job
+   * - Descriptor and snapshot writes over reads, jobs without a buffer
+     - ``sched/write_priority``, ``sched/random_mix``, ``sched/snapshot_write_during_read``
      - ``sched_job_without_buffer``
+
+``sched/snapshot_write_during_read`` first measures the cycles from a
+commit to its job with no write. It then runs one job per offset and writes
+one snapshot word on that cycle after the commit, for every offset up to two
+cycles past the job. The word is one of the six the job reads (words 1 and 2
+and the four words of its CORESET), in another context, or one of three words
+of the job's own context that it does not read. Every job must carry the
+geometry of its own snapshot, and the other context must hold every word
+written to it. A write that meets a snapshot read delays the job by one
+cycle, which shows that the read was hit. Six offsets do so in ``make
+test-sched``, as many as the words read, and the test fails if no offset does.
 
 Gather and descrambling
 -----------------------
