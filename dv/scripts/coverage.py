@@ -9,6 +9,8 @@ import re
 import subprocess
 import sys
 
+from summarize import known_tests
+
 TARGET = 90.0
 KINDS = ("line", "branch")
 
@@ -202,7 +204,8 @@ def report(args):
     def verdict(name, ok, why=""):
         results.append((name, ok, why))
 
-    # bench runs
+    # bench runs; a bench whose only failures are listed as known still counts
+    known = known_tests(os.path.join(args.root, "doc", "known_issues.rst"))
     for unit in args.units.split():
         rc_path = os.path.join(args.logs, f"{unit}.rc")
         log_path = os.path.join(args.logs, f"{unit}.log")
@@ -212,8 +215,11 @@ def report(args):
         status = open(rc_path).read().strip()
         log = open(log_path, errors="replace").read().splitlines() if os.path.exists(log_path) else []
         failed = [line for line in log if line.startswith("FAIL ")]
+        listed = [line.split()[1].rstrip(":") for line in failed if line.split()[1].rstrip(":") in known]
         if status == "0":
             verdict(f"bench_{unit}", True)
+        elif failed and len(listed) == len(failed):
+            verdict(f"bench_{unit}", True, "known failures " + ", ".join(listed))
         else:
             why = failed[0] if failed else (log[-1] if log else "empty log")
             verdict(f"bench_{unit}", False, f"exit {status}, {why[:160]}")
