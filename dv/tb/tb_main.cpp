@@ -79,7 +79,6 @@ class Bench {
   void on_plan_request();
   void on_window();
   void on_cancel();
-  void cancel_at_commit();
   bool planner_idle();
   uint64_t work_bound();
   void on_snapshot_write();
@@ -396,7 +395,6 @@ void Bench::sample() {
   // Windows and cancels go first, so a beat in the same cycle sees them.
   if (t.probe_dp_rst_n && t.probe_plan_req_valid && t.probe_plan_req_ready) on_plan_request();
   if (t.probe_dp_rst_n && t.probe_win_valid && t.probe_win_ready) on_window();
-  if (t.probe_dp_rst_n && t.probe_commit_valid && t.probe_commit_ready) cancel_at_commit();
   if (t.probe_dp_rst_n && t.probe_cancel_valid) on_cancel();
 
   // LLR stream
@@ -616,14 +614,6 @@ void Bench::on_cancel() {
       window->cancel = static_cast<int64_t>(cycle_);
       break;
     }
-}
-
-// A commit with no decodes is the cancel, so a beat in the same cycle already
-// finds the window cancelled. The pulse to kpd_llrbuf follows it.
-void Bench::cancel_at_commit() {
-  Vtb_top& t = *top_;
-  tb::RefContext* context = reference_.find(t.probe_commit_cell, t.probe_commit_ctx);
-  if (context != nullptr && context->decodes.empty()) reference_.cancel(t.probe_commit_cell, t.probe_commit_ctx);
 }
 
 // The planner is idle when no tick waits and every planned window is committed.
