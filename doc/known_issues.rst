@@ -25,6 +25,9 @@ reported but does not fail the run.
    * - top_cancel_tick_before_release
      - test
      - When a cell ticks again while its previous slot is still in pass 1, the RTL runs the previous slot's pass 2 before the new request's pass 1 and gives the new slot a context that a cancel freed after its request was taken. The specification (Planning, and Contexts, snapshots and windows) asks for the new pass 1 first and the lowest context free when the request was taken (``make test-top``).
+   * - top_cancel_meets_beat
+     - test
+     - A beat of the cell's next window taken one cycle before the cancel pulse of the window ahead of it, in the cycle of that window's commit, closes the window without INPUT_SHORT. The window was still open at ``kpd_llrbuf`` when the beat was taken, so the model counts INPUT_SHORT and ERR_COUNT[8] reads one less than expected (``make test-top``).
    * - dispatcher-proof-depth
      - weakness
      - Nine of the ten dispatcher properties are proved only to 30 cycles from reset (``make formal``). The FIFO, scheduler and LLR-buffer properties are unbounded.

@@ -168,9 +168,10 @@ second, and after both. The harness sorts every slot with two cancelled
 windows into these kinds (both before, across, both after) and fails unless
 each kind occurs.
 
-The reference takes a window as cancelled in the cycle that its commit with
-no decodes is taken, because that commit is the cancel. The cancel pulse
-reaches ``kpd_llrbuf`` one cycle later. Where a cancel meets the input depends
+The reference takes a window as cancelled from the cycle its cancel pulse
+reaches ``kpd_llrbuf``, one cycle after the commit with no decodes. A beat
+taken in that cycle finds the window cancelled, and a beat taken a cycle
+earlier finds it open. Where a cancel meets the input depends
 on the planner's internal timing, so ``top/cancel_meets_beat`` sweeps it. It
 runs one slot 26 times, starting the beats one cycle later each time, first
 with the cancelled window's input and then without it. The first beat of the
