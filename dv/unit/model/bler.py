@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""BLER of the bit-true Fast-SSCL chain against a floating-point CRC-aided list-8 SC decoder."""
+"""BLER of the bit-true Fast-SSCL chain against floating-point CRC-aided list-8 SC decoders."""
 
 import argparse
 import multiprocessing
@@ -21,13 +21,29 @@ CONFIGS = {
     164: (864, [-4.0, -3.75, -3.5, -3.25, -3.0, -2.75]),
 }
 N_ID = 1  # PDCCH scrambling ID
+REFERENCES = ("sionna", "float")
+NAMES = {"sionna": "Sionna list-8", "float": "float list-8", "fsscl": "Fast-SSCL model", "scl": "plain SCL model"}
 
 worker_model = None
+worker_references = set()
+worker_sionna = {}
 
 
-def start_worker(cli):
-    global worker_model
+def start_worker(cli, references):
+    global worker_model, worker_references
     worker_model = chain.Model(cli)
+    worker_references = set(references)
+    if "sionna" in worker_references:
+        import torch
+        torch.set_num_threads(1)
+
+
+def sionna_decoder(k):
+    """One decoder a worker and K, because building the decoder's schedule takes a while."""
+    if k not in worker_sionna:
+        import sionna_reference
+        worker_sionna[k] = sionna_reference.Reference(k, CONFIGS[k][0], float_rate_recover)
+    return worker_sionna[k]
 
 
 def encode(payload, rnti, k, e, scrambling):
@@ -87,7 +103,9 @@ def run_chunk(job):
     deinterleave = helper.polar_precode_interleave(k)
     n0 = 10 ** (-es_n0 / 10)
     a = k - 24
-    errors = {"float": 0, "fsscl": 0, "scl": 0}
+    errors = {name: 0 for name in list(worker_references) + ["fsscl", "scl"]}
+    sent = []
+    exact_llrs = []
 
     # one RNTI a chunk, because the scrambling sequence is slow to generate
     rnti = int(rng.integers(1, 0xFFF0))
@@ -105,8 +123,11 @@ def run_chunk(job):
         soft[1::2] = received.imag
         llrs = 2 * np.sqrt(2) * soft / n0 * (1 - 2 * scrambling)
 
-        decided = reference_decode(llrs, k, rnti, frozen, information, deinterleave)
-        errors["float"] += decided is None or not np.array_equal(decided, c)
+        sent.append(c)
+        exact_llrs.append(llrs)
+        if "float" in worker_references:
+            decided = reference_decode(llrs, k, rnti, frozen, information, deinterleave)
+            errors["float"] += decided is None or not np.array_equal(decided, c)
 
         # the model's 6-bit LLRs: a noiseless symbol gives +-8 whatever the noise
         quantized = np.clip(np.round(8 * np.sqrt(2) * soft * (1 - 2 * scrambling)), -31, 31).astype(int)
@@ -116,7 +137,30 @@ def run_chunk(job):
             if answer[0] not in ("hit", "miss"):
                 raise RuntimeError(f"unparsed model answer {' '.join(answer)[:60]}")
             errors[name] += not (answer[0] == "hit" and answer[3] == expected)
+
+    if "sionna" in worker_references:
+        for c, decided in zip(sent, sionna_decoder(k).decode(np.array(exact_llrs), rnti)):
+            errors["sionna"] += decided is None or not np.array_equal(decided, c)
     return k, es_n0, frames, errors
+
+
+def check_sionna(ks, rng):
+    """Noiseless frames of the test chain decode exactly, and a wrong RNTI fails the CRC."""
+    import sionna_reference
+    failures = 0
+    for k in ks:
+        e = CONFIGS[k][0]
+        reference = sionna_reference.Reference(k, e, float_rate_recover)
+        rnti = int(rng.integers(1, 0xFFF0))
+        sent = [chain.attach_crc(rng.integers(0, 2, k - 24), rnti) for _ in range(8)]
+        llrs = np.array([20.0 * (1 - 2 * chain.rate_match(chain.polar_encode(c, e), k, e)) for c in sent])
+        decoded = sum(d is not None and np.array_equal(d, c) for d, c in zip(reference.decode(llrs, rnti), sent))
+        rejected = sum(d is None for d in reference.decode(llrs, rnti ^ 0x0100))
+        ok = decoded == len(sent) and rejected == len(sent)
+        failures += not ok
+        print(f"{'PASS' if ok else 'FAIL'} sionna_noiseless_K{k}: {decoded} of {len(sent)} decoded, "
+              f"{rejected} of {len(sent)} rejected under another RNTI")
+    return failures
 
 
 def crossing(points, target):
@@ -141,12 +185,25 @@ def main():
     parser.add_argument("--limit", type=float, default=0.25, help="largest allowed gap in dB")
     parser.add_argument("--target", type=float, default=0.01, help="BLER at which the curves are compared")
     parser.add_argument("--grid", type=float, nargs="*", help="Es/N0 points in dB instead of the built-in grid")
+    parser.add_argument("--references", nargs="+", choices=REFERENCES, default=list(REFERENCES))
     args = parser.parse_args()
     grids = {k: args.grid if args.grid else CONFIGS[k][1] for k in args.k}
+    references = [name for name in REFERENCES if name in args.references]
 
-    print("Reference: floating-point CRC-aided list-8 SC decoder (float_scl.py), exact f and metric.")
+    if "sionna" in references:
+        import sionna
+        print(f"Reference: Sionna {sionna.__version__} PolarSCLDecoder, list 8, CRC24C, double precision, "
+              "on the chain's frozen set, with the DCI CRC offset removed from the frame.")
+    if "float" in references:
+        print("Reference: floating-point CRC-aided list-8 SC decoder (float_scl.py), exact f and metric.")
     print("py3gpp's nrPolarDecode is a plain SC decoder that ignores the list size, so it cannot be the "
           "list-8 reference.")
+    failed = 0
+    passed = 0
+    if "sionna" in references:
+        failures = check_sionna(args.k, np.random.default_rng([args.seed, 99]))
+        failed += failures
+        passed += len(args.k) - failures
     jobs = []
     for k in args.k:
         for point, es_n0 in enumerate(grids[k]):
@@ -156,46 +213,47 @@ def main():
 
     began = time.time()
     totals = {}
-    with multiprocessing.Pool(args.workers, initializer=start_worker, initargs=(args.cli,)) as pool:
+    curve_names = references + ["fsscl", "scl"]
+    with multiprocessing.Pool(args.workers, initializer=start_worker, initargs=(args.cli, references)) as pool:
         for k, es_n0, frames, errors in pool.imap_unordered(run_chunk, jobs):
-            entry = totals.setdefault((k, es_n0), {"frames": 0, "float": 0, "fsscl": 0, "scl": 0})
+            entry = totals.setdefault((k, es_n0), dict.fromkeys(["frames"] + curve_names, 0))
             entry["frames"] += frames
             for name, count in errors.items():
                 entry[name] += count
 
-    failed = 0
-    passed = 0
     for k in args.k:
         e = CONFIGS[k][0]
         print(f"K {k}, E {e}, N {1 << chain.code_log_length(k, e)} ({chain.mode(k, e)})")
-        print("  Es/N0 dB   frames   float list-8   Fast-SSCL model   plain SCL model")
-        curves = {"float": [], "fsscl": [], "scl": []}
+        print("  Es/N0 dB   frames" + "".join(f"   {NAMES[name]:>15s}" for name in curve_names))
+        curves = {name: [] for name in curve_names}
         for es_n0 in grids[k]:
             entry = totals[(k, es_n0)]
             row = f"  {es_n0:8.2f} {entry['frames']:8d}"
             for name in curves:
                 bler = entry[name] / entry["frames"]
                 curves[name].append((es_n0, bler))
-                row += f"   {entry[name]:5d} {bler:8.4f}"
+                row += f"   {entry[name]:6d} {bler:8.4f}"
             print(row)
         points = {name: crossing(curve, args.target) for name, curve in curves.items()}
         for name, value in points.items():
-            print(f"  BLER {args.target:g} point {name}: "
+            print(f"  BLER {args.target:g} point {NAMES[name]}: "
                   + ("not bracketed by the grid" if value is None else f"{value:.3f} dB"))
-        name = f"bler_gap_K{k}"
-        if points["float"] is None or points["fsscl"] is None:
-            failed += 1
-            print(f"FAIL {name}: BLER {args.target:g} point not bracketed")
-            continue
-        gap = points["fsscl"] - points["float"]
-        print(f"  gap Fast-SSCL model to float list-8: {gap:.3f} dB"
-              + (f", plain SCL model {points['scl'] - points['float']:.3f} dB" if points["scl"] is not None else ""))
-        if gap <= args.limit:
-            passed += 1
-            print(f"PASS {name}")
-        else:
-            failed += 1
-            print(f"FAIL {name}: gap {gap:.3f} dB over {args.limit} dB")
+        for reference in references:
+            name = f"bler_gap_K{k}_{reference}"
+            if points[reference] is None or points["fsscl"] is None:
+                failed += 1
+                print(f"FAIL {name}: BLER {args.target:g} point not bracketed")
+                continue
+            gap = points["fsscl"] - points[reference]
+            print(f"  gap Fast-SSCL model to {NAMES[reference]}: {gap:.3f} dB"
+                  + (f", plain SCL model {points['scl'] - points[reference]:.3f} dB"
+                     if points["scl"] is not None else ""))
+            if gap <= args.limit:
+                passed += 1
+                print(f"PASS {name}")
+            else:
+                failed += 1
+                print(f"FAIL {name}: gap {gap:.3f} dB over {args.limit} dB")
     print(f"run time {time.time() - began:.0f} s with {args.workers} workers")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
