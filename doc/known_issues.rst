@@ -28,3 +28,6 @@ reported but does not fail the run.
    * - dispatcher-proof-depth
      - weakness
      - Nine of the ten dispatcher properties are proved only to 30 cycles from reset (``make formal``). The FIFO, scheduler and LLR-buffer properties are unbounded.
+   * - bler-reference
+     - weakness
+     - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``).

@@ -145,22 +145,38 @@ def run_chunk(job):
 
 
 def check_sionna(ks, rng):
-    """Noiseless frames of the test chain decode exactly, and a wrong RNTI fails the CRC."""
+    """Noiseless frames of the test chain decode exactly, a wrong RNTI fails the CRC, and Sionna's own
+    downlink encoder gives the chain's frames less the DCI offset. Returns (passed, failed)."""
+    import torch
     import sionna_reference
-    failures = 0
+    from sionna.phy.fec.polar import Polar5GEncoder
+    results = []
     for k in ks:
         e = CONFIGS[k][0]
         reference = sionna_reference.Reference(k, e, float_rate_recover)
         rnti = int(rng.integers(1, 0xFFF0))
         sent = [chain.attach_crc(rng.integers(0, 2, k - 24), rnti) for _ in range(8)]
-        llrs = np.array([20.0 * (1 - 2 * chain.rate_match(chain.polar_encode(c, e), k, e)) for c in sent])
+        frames = [chain.rate_match(chain.polar_encode(c, e), k, e) for c in sent]
+        llrs = 20.0 * (1 - 2 * np.array(frames))
         decoded = sum(d is not None and np.array_equal(d, c) for d, c in zip(reference.decode(llrs, rnti), sent))
         rejected = sum(d is None for d in reference.decode(llrs, rnti ^ 0x0100))
-        ok = decoded == len(sent) and rejected == len(sent)
-        failures += not ok
-        print(f"{'PASS' if ok else 'FAIL'} sionna_noiseless_K{k}: {decoded} of {len(sent)} decoded, "
+        results.append(decoded == len(sent) and rejected == len(sent))
+        print(f"{'PASS' if results[-1] else 'FAIL'} sionna_noiseless_K{k}: {decoded} of {len(sent)} decoded, "
               f"{rejected} of {len(sent)} rejected under another RNTI")
-    return failures
+
+        # Sionna's downlink encoder refuses E above 576
+        if e > 576:
+            print(f"  sionna_encoder_K{k} not run: Sionna's downlink encoder takes E up to 576")
+            continue
+        encoder = Polar5GEncoder(k - 24, e, channel_type="downlink", precision="double", device="cpu")
+        offset = sionna_reference.dci_offset(k, e, rnti)[1]
+        with torch.no_grad():
+            theirs = encoder(torch.tensor(np.array([c[:k - 24] for c in sent]), dtype=torch.float64))
+        same = sum(np.array_equal(row, frame ^ offset) for row, frame in zip(theirs.numpy().astype(int), frames))
+        results.append(same == len(sent))
+        print(f"{'PASS' if results[-1] else 'FAIL'} sionna_encoder_K{k}: {same} of {len(sent)} frames "
+              "equal to the chain's less the DCI offset")
+    return sum(results), len(results) - sum(results)
 
 
 def crossing(points, target):
@@ -187,6 +203,8 @@ def main():
     parser.add_argument("--grid", type=float, nargs="*", help="Es/N0 points in dB instead of the built-in grid")
     parser.add_argument("--references", nargs="+", choices=REFERENCES, default=list(REFERENCES))
     args = parser.parse_args()
+    if args.frames < 1:
+        parser.error("--frames must be at least 1")
     grids = {k: args.grid if args.grid else CONFIGS[k][1] for k in args.k}
     references = [name for name in REFERENCES if name in args.references]
 
@@ -201,9 +219,7 @@ def main():
     failed = 0
     passed = 0
     if "sionna" in references:
-        failures = check_sionna(args.k, np.random.default_rng([args.seed, 99]))
-        failed += failures
-        passed += len(args.k) - failures
+        passed, failed = check_sionna(args.k, np.random.default_rng([args.seed, 99]))
     jobs = []
     for k in args.k:
         for point, es_n0 in enumerate(grids[k]):
