@@ -106,9 +106,11 @@ Results
 
 Run with ``make bler`` (4,000 frames a point, 6 points a curve, 72,000
 frames in all, each decoded by both references, the model and the plain
-list model). It took 1,883 s with 2 workers on a machine that other jobs
-loaded to two to four times its core count. The noise is seeded, so the
-project reference and the model give the same counts as in earlier runs.
+list model). It took 1,653 s with 2 workers on a machine that other jobs
+loaded to about twice its core count, and an earlier run with the same seed
+gave the same counts in 1,883 s. The noise is seeded, so the project
+reference and the model also give the same counts as before the Sionna
+reference was added.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +160,8 @@ The full per-point table is in ``build/bler/bler.log`` after a run.
 ``make bler-short`` is a smoke run of about a minute: K = 36 only, 400
 frames at four points from -5.5 to -4.0 dB, compared at 10 % BLER, with
 both references. It gave -4.785 dB for Sionna, -4.826 dB for the project
-reference and -4.830 dB for the model (1,600 frames, 45 s with 2 workers).
+reference and -4.830 dB for the model (1,600 frames, 20 s with 2 workers,
+after the venv is installed).
 It catches a broken chain, not a small loss.
 
 Not covered
