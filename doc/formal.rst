@@ -1,10 +1,14 @@
 Formal verification
 ===================
 
-Four blocks have properties that random simulation misses most easily, and we
+Six blocks have properties that random simulation misses most easily, and we
 prove them with SymbiYosys at small sizes: the flop FIFO ``kpd_fifo``, the
-list-decoder dispatcher in ``kpd_scl``, the scheduler ``kpd_sched`` and the
-LLR buffers ``kpd_llrbuf``. Yosys reads the sources through its
+list-decoder dispatcher in ``kpd_scl``, the scheduler ``kpd_sched``, the
+LLR buffers ``kpd_llrbuf``, pass 2 of the planner with its limit and list
+units, and the CRC check ``kpd_crc``. The last two carry two of the three
+invariants of the requirements: per-slot counts stay within the limits with
+sets mapped whole in priority order, and a result is posted only when both
+the CRC and the RNTI match. Yosys reads the sources through its
 built-in slang front end. It accepts immediate assertions and a clocked
 ``assert property`` of one expression only, so every property is written
 twice in the same harness. With ``FORMAL`` defined the harness holds the
@@ -282,6 +286,174 @@ All six are proved together in 15 to 35 s. In a run without the helper,
 The harness reads the binding strobe, ``free_buf``, the head registers, the
 buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``
 and the write port of ``u_bank`` by hierarchical reference.
+
+Planner limits and set order
+----------------------------
+
+The harness instantiates ``kpd_plan_pass2`` for cell 0, with its own
+``kpd_plan_visit``, ``kpd_plan_limits`` and ``kpd_plan_list``, and keeps the
+cell small: sets 0 to 3 are monitored, each with a free class (CSS or USS), a
+free CORESET and occasions at symbols 0 and 1, and sets 4 to 9 and cells 1 to
+3 monitor nothing. The four windows, their contexts and first symbols, the
+CORESET sizes, the slot, the numerology, the limit registers and the cell
+counts are free, but are taken only while pass 2 is idle, so they stay
+still while a cell is mapped. The limits themselves are free (any
+``M_MAX``, ``C_MAX``, ``N_CAP`` and cell counts of the registers' widths).
+
+Everything that only decides where a candidate lands is abstracted, because
+the limit rule must hold wherever it lands:
+
+* configuration reads and the divider's quotient and remainder are free
+  inputs, so the candidate counts, sizes, RNTI masks and first CCEs are
+  arbitrary,
+* ``dv/formal/kpd_plan_hash_stub.sv`` stands in for ``kpd_plan_hash``, busy
+  from its start to a done pulse of free latency, with a free seed,
+* ``dv/formal/kpd_plan_cam_stub.sv`` stands in for ``kpd_plan_cam`` and
+  answers any lookup with a free hit and index at a free time,
+* the decode data and occupancy RAMs of the list are the RAM stand-in, so
+  every read returns a free value.
+
+With a free occupancy map the CCE counter of the list can be compared with
+``C`` but not with the real number of distinct CCEs, and a merge can name
+any entry. The simulator bench runs the same harness on the real CAM, hash,
+RAMs and divider, with random configuration reads.
+
+The harness counts the new decodes (list state ``L_NEW_WR``) of the set
+being mapped per window and class, folds them into the kept counts at the
+next set's checkpoint or at the commit, and discards them when the list
+enters its rollback. It records the visit index of every checkpoint, a
+roll, and the quotients that the limit unit receives. The rule we prove is
+the specification's: within the mapping of one cell and slot, sets are
+started in ascending visit order (visit ``v`` is CSS set ``v`` for ``v < 10``
+and USS set ``v - 10`` above), once a set is rolled back nothing is added
+and no set is started until the commit, a rolled-back set contributes
+nothing to the committed counts, and every committed count is exactly the
+number of new decodes of its window and class in the sets that were kept.
+Together these say that no decode of a later set is committed once an
+earlier set of the slot was dropped for the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Property
+     - Rule
+     - Kind
+   * - ``a_count_limit``
+     - The list's decode count never exceeds ``M`` and its CCE count never
+       exceeds ``C``.
+     - unbounded (k-induction, depth 3)
+   * - ``a_commit_limit``
+     - The decodes committed for the cell, over all windows and both
+       classes, never exceed ``M``.
+     - unbounded (k-induction, depth 3)
+   * - ``a_commit_whole``
+     - A commit carries, for its window, exactly the C and special decodes
+       added by the sets that were not rolled back.
+     - unbounded (k-induction, depth 3)
+   * - ``a_set_order``
+     - Sets are started in ascending visit order, CSS sets by index before
+       USS sets by index.
+     - unbounded (k-induction, depth 3)
+   * - ``a_drop_final``
+     - After a rollback, no decode is added and no set is started before
+       the commit.
+     - unbounded (k-induction, depth 3)
+   * - ``a_limit_value``
+     - While the cell is mapped, ``M`` is ``M_MAX[mu]`` and ``C`` is
+       ``C_MAX[mu]``, each capped at the quotient returned by the divider
+       when the cell counts sum past ``N_CAP``.
+     - unbounded (k-induction, depth 3)
+   * - ``a_limit_request``
+     - The limit unit divides ``N_CAP x M_MAX[mu] x N_CELLS[mu]`` (and the
+       same for ``C``) by the sum of the cell counts.
+     - unbounded (k-induction, depth 3)
+   * - ``h_counts``, ``h_steps``, ``h_commit``, ``h_limit_idle``,
+       ``h_limits``
+     - Helpers: the list's counts and checkpoint equal the harness counts,
+       a new decode in flight is below both limits, the states of pass 2,
+       the list and the limit unit agree, and the limit unit's registers
+       equal the products of the configuration.
+     - unbounded (k-induction, depth 3)
+
+k-induction proves the properties for every depth, not only the first
+three cycles: the basecase checks three cycles from reset, and the step
+shows that three cycles that satisfy every assertion are always followed
+by one that does. Without the helpers the step failed on unreachable
+states, such as a commit in flight during mapping. The proof uses smtbmc
+with bitwuzla, which took 144 s for all twelve. With yices the induction
+step of the limit products had not finished after 10 minutes.
+
+CRC check and result queue
+--------------------------
+
+The harness instantiates ``kpd_crc`` with the datapath reset held
+inactive. ``dv/formal/kpd_crc_path_stub.sv`` stands in for
+``kpd_crc_path``: after a start it works for a free number of cycles and
+then loads a free 24-bit syndrome and free info bits into its output
+registers, with ``done`` one cycle later as in the real unit. The
+deinterleaving and the CRC itself are therefore not part of this proof
+(the CRC bench checks them against the model). The snapshot RAM is the RAM
+stand-in, so every snapshot word is free. RNTI entries 0 to 3 are followed
+and entries 4 to 15 are assumed to read as invalid. The scheduler never
+pushes into a full descriptor queue, and paths and the result port are
+free.
+
+The harness keeps its own copy of RNTI entries 0 to 3 as read from the
+snapshot, and at every path check it decides itself whether the syndrome
+passes: ``z_0 .. z_7`` zero and ``z_8 .. z_23`` equal to a valid entry whose
+type is in the descriptor's RNTI-type mask. It records this for the path
+that the check declares the winner (the pass signal in its decide state).
+For the result queue it counts results pushed and beat sets sent at the
+port, and tracks one result chosen by a free input (``track_pick``) at its
+push, as the FIFO proof tracks a word. It records four bits of the result
+(frame bits 0 to 3 of the header) and the number of results ahead of it,
+counts that down at every last beat sent, and expects the tracked bits on
+the first beat of the next set once nothing is ahead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Property
+     - Rule
+     - Kind
+   * - ``a_post_match``
+     - A result is pushed only for a decode whose winning path passed the
+       CRC and matched a usable RNTI.
+     - unbounded (k-induction, depth 3)
+   * - ``a_post_once``
+     - At most one result is pushed per decode.
+     - unbounded (k-induction, depth 3)
+   * - ``a_verdict_result``
+     - At the verdict of a decode a result is pushed exactly when a winner
+       was declared, so no hit is lost.
+     - unbounded (k-induction, depth 3)
+   * - ``a_result_beats``
+     - Every result leaves as four beats, ``tlast`` on the fourth.
+     - unbounded (k-induction, depth 3)
+   * - ``a_track_result``
+     - The tracked result is the next set at the port once every result
+       pushed before it has been sent, so none is lost, repeated or
+       reordered.
+     - unbounded (k-induction, depth 3)
+   * - ``h_in_flight``, ``h_snapshot``, ``h_check``, ``h_queues``
+     - Helpers: results in flight equal the queue level plus the output
+       stage, the check's RNTI copies equal the harness copy during and
+       after the load, the path unit, hit flag and winner agree with the
+       harness, both queues' pointers match their counts, and the tracked
+       result sits at its slot in the queue or in the output stage.
+     - unbounded (k-induction, depth 3)
+
+All nine are proved together by smtbmc with yices in about 11 s. With abc
+pdr and no helpers, ``a_post_match`` and ``a_track_result`` were still open
+after three minutes.
+
+Note that ``opt -full`` in the sby script runs after ``setundef -undriven
+-anyseq``. Run the other way round, ``opt`` turns the stand-in's undriven
+``finish`` into a constant, the path unit never finishes, and every
+property holds vacuously. We found this with a cover run before the first
+proof.
 
 Planted faults
 --------------

@@ -24,7 +24,7 @@ formal-sim:
 	  if [ "$$expect" = "missing" ]; then \
 	    echo "FAIL sim $$name: fault text not found in the product"; fail=$$((fail + 1)); continue; \
 	  fi; \
-	  ( cd $(FORMAL_BUILD)/sim && $(call SIM_TB,$(ROOT)/rtl/common,$$files,$$top,$(SEED)) ) \
+	  ( cd $(FORMAL_BUILD)/sim && $(call SIM_TB,$(ROOT)/rtl/common $(ROOT)/rtl/tables,$$files,$$top,$(SEED)) ) \
 	    > $$log 2>&1 < /dev/null; rc=$$?; \
 	  if [ "$$expect" = "-" ]; then \
 	    if [ $$rc -eq 0 ] && grep -q "cycles" $$log && ! grep -q "ERROR" $$log; then \

@@ -21,6 +21,11 @@ SCHED_ALL = ["a_release_live", "a_release_verdicts", "a_release_prompt", "a_canc
              "h_tracked"]
 LLRBUF_ALL = ["a_bind_clean", "a_bind_single", "a_free_cause", "a_write_bound",
               "a_free_prompt", "h_tracked"]
+PLAN_ALL = ["a_count_limit", "a_commit_limit", "a_commit_whole", "a_set_order", "a_drop_final",
+            "a_limit_value", "a_limit_request", "h_counts", "h_steps", "h_commit", "h_limit_idle",
+            "h_limits"]
+CRC_ALL = ["a_post_match", "a_post_once", "a_verdict_result", "a_result_beats",
+           "a_track_result", "h_in_flight", "h_snapshot", "h_check", "h_queues"]
 
 # name, sby file, task, kind, properties
 PROOFS = [
@@ -29,12 +34,20 @@ PROOFS = [
     ("scl", "kpd_scl.sby", "bounded", "bounded, 30 cycles from reset (smtbmc bitwuzla)", SCL_ALL),
     ("sched", "kpd_sched.sby", "prove", "unbounded (abc pdr)", SCHED_ALL),
     ("llrbuf", "kpd_llrbuf.sby", "prove", "unbounded (abc pdr)", LLRBUF_ALL),
+    ("crc", "kpd_crc.sby", "prove", "unbounded (k-induction, smtbmc yices)", CRC_ALL),
+    ("plan", "kpd_plan.sby", "prove", "unbounded (k-induction, smtbmc bitwuzla)", PLAN_ALL),
 ]
 
 FIFO_RTL = "rtl/common/kpd_fifo.v"
 SCL_RTL = "rtl/scl/kpd_scl.v"
 SCHED_RTL = "rtl/sched/kpd_sched.v"
 LLRBUF_RTL = "rtl/llrbuf/kpd_llrbuf.v"
+CRC_RTL = "rtl/crc/kpd_crc.v"
+CRC_OUT_RTL = "rtl/crc/kpd_crc_out.v"
+PLAN_LIST_RTL = "rtl/plan/kpd_plan_list.v"
+PLAN_LIMITS_RTL = "rtl/plan/kpd_plan_limits.v"
+PLAN_PASS2_RTL = "rtl/plan/kpd_plan_pass2.v"
+PLAN_VISIT_RTL = "rtl/plan/kpd_plan_visit.v"
 
 # simulator benches: top and files, the same harnesses as the proofs
 SIM_BENCHES = {
@@ -50,6 +63,14 @@ SIM_BENCHES = {
                ["rtl/common/kpd_ram_sp.v", FIFO_RTL, "rtl/llrbuf/kpd_llrbuf_window.v",
                 "rtl/llrbuf/kpd_llrbuf_gearbox.v", "rtl/llrbuf/kpd_llrbuf_bank.v", LLRBUF_RTL,
                 "dv/formal/kpd_llrbuf_props.sv", "dv/formal/tb_kpd_llrbuf_props.sv"]),
+    "crc": ("tb_kpd_crc_props",
+            ["rtl/common/kpd_ram_sp.v", FIFO_RTL, "dv/formal/kpd_crc_path_stub.sv", CRC_OUT_RTL,
+             CRC_RTL, "dv/formal/kpd_crc_props.sv", "dv/formal/tb_kpd_crc_props.sv"]),
+    "plan": ("tb_kpd_plan_props",
+             ["rtl/common/kpd_ram_sp.v", "rtl/plan/kpd_plan_cam.v", "rtl/plan/kpd_plan_div.v",
+              "rtl/plan/kpd_plan_modmul.v", "rtl/plan/kpd_plan_hash.v", PLAN_VISIT_RTL,
+              PLAN_LIMITS_RTL, PLAN_LIST_RTL, PLAN_PASS2_RTL, "dv/formal/kpd_plan_props.sv",
+              "dv/formal/tb_kpd_plan_props.sv"]),
 }
 
 # name, sby file, product file, text, replacement, property expected to fail
@@ -142,6 +163,37 @@ FAULTS = [
     ("llrbuf_release_lost", "kpd_llrbuf.sby", LLRBUF_RTL,
      "buf_rel_reg[bank]    <= buf_rel_reg[bank] | rel_this;",
      "buf_rel_reg[bank]    <= buf_rel_reg[bank];", "a_free_prompt"),
+    ("crc_check_no_crc", "kpd_crc.sby", CRC_RTL,
+     "if (rnti_usable_reg[item] && path_syndrome[23:16] == 8'd0 &&",
+     "if (rnti_usable_reg[item] &&", "a_post_match"),
+    ("crc_check_any_type", "kpd_crc.sby", CRC_RTL,
+     "rnti_usable_reg[item] <= rnti_valid_reg[item] & desc_types[rnti_type_reg[item*TYPE_W+:TYPE_W]];",
+     "rnti_usable_reg[item] <= rnti_valid_reg[item];", "a_post_match"),
+    ("crc_push_twice", "kpd_crc.sby", CRC_RTL,
+     "assign result_push = (state_reg == S_PUSH) & winner_reg & result_ready;",
+     "assign result_push = ((state_reg == S_PUSH) | (state_reg == S_FINISH)) & winner_reg & result_ready;",
+     "a_post_once"),
+    ("crc_push_valid", "kpd_crc.sby", CRC_RTL,
+     "assign result_push = (state_reg == S_PUSH) & winner_reg & result_ready;",
+     "assign result_push = (state_reg == S_PUSH) & winner_reg & result_valid;",
+     "a_verdict_result"),
+    ("crc_out_pop_early", "kpd_crc.sby", CRC_OUT_RTL,
+     "assign s_ready           = load;",
+     "assign s_ready           = s_valid & dp_rst_n & (~valid_reg | take);", "a_track_result"),
+    ("plan_limit_past", "kpd_plan.sby", PLAN_LIST_RTL,
+     "if (dec_count_reg == {1'b0, m_limit}) begin",
+     "if (dec_count_reg == {1'b0, m_limit} + 7'd1) begin", "a_count_limit"),
+    ("plan_roll_keeps", "kpd_plan.sby", PLAN_LIST_RTL,
+     "c_count_reg   <= save_c_reg;", "c_count_reg   <= c_count_reg;", "a_commit_whole"),
+    ("plan_drop_continues", "kpd_plan.sby", PLAN_PASS2_RTL,
+     "state_reg <= S_DROP;", "state_reg <= S_OCC;", "a_drop_final"),
+    ("plan_uss_first", "kpd_plan.sby", PLAN_VISIT_RTL,
+     "visit_uss = (visit >= 5'd10);", "visit_uss = (visit < 5'd10);", "a_set_order"),
+    ("plan_quotient_raises", "kpd_plan.sby", PLAN_LIMITS_RTL,
+     "if (div_quotient < {28'd0, m_limit}) m_limit <= div_quotient[5:0];",
+     "m_limit <= div_quotient[5:0];", "a_limit_value"),
+    ("plan_sum_three", "kpd_plan.sby", PLAN_LIMITS_RTL,
+     " + {2'd0, cfg_n_cells[15:12]};", ";", "a_limit_request"),
 ]
 
 
@@ -176,6 +228,19 @@ def sby_with(sby, product, copy, folder):
     target = folder / sby
     target.write_text("\n".join(lines) + "\n")
     return target
+
+
+# Harnesses whose fault runs keep only the property named for the fault.
+# With every property checked at every step the BMC of these did not finish.
+SOLO_SBY = {"kpd_plan.sby", "kpd_crc.sby"}
+
+
+def keep_only(sby_path, prop):
+    """Make the fault task of a written sby file check one property."""
+    text = sby_path.read_text().replace(
+        "fault: chformal -remove c:h_*",
+        f"fault: chformal -remove c:a_* c:h_* %u c:{prop} %d")
+    sby_path.write_text(text)
 
 
 def run_sby(sby_path, task, workdir, timeout):
@@ -277,6 +342,8 @@ def main():
                 print(f"FAIL {label}: fault text not found once in {product}")
                 continue
             sby_path = sby_with(sby, product, copy, folder)
+            if sby in SOLO_SBY:
+                keep_only(sby_path, expect)
             status, elapsed, fails, _ = run_sby(sby_path, "fault", folder / "run", args.timeout)
             if status == "FAIL" and expect in fails:
                 passed += 1
