@@ -23,6 +23,14 @@ simulator.
 a time-out or a property that is missing from the proof model is a failure.
 Everything is built in ``build/formal``.
 
+Every proof is unbounded. The FIFO, scheduler and LLR-buffer proofs use abc
+pdr. The dispatcher, planner and CRC proofs use k-induction of depth 3 with
+smtbmc, where the basecase checks three cycles from reset and the step shows
+that three cycles satisfying every assertion are always followed by one that
+does. Helper assertions (named ``h_``) state the agreements between the
+harness and the design that make the properties inductive, and they are
+proved like the others.
+
 FIFO
 ----
 
@@ -97,45 +105,57 @@ buffer from its start until its ``buf_release``.
    * - ``a_load_owned``
      - A beat is written only into a free buffer (first beat) or the buffer
        being loaded.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_dispatch_full``
      - Only a fully loaded buffer is dispatched.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_dispatch_order``
      - Candidates leave the buffers in arrival order, each once.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_start_idle``
      - A decoder is started only when idle, and never two in one cycle.
-     - unbounded (abc pdr), and in the bounded run
+     - unbounded (k-induction, depth 3)
    * - ``a_owner_busy``
      - A buffer held by a decoder is in the busy state.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_owner_exclusive``
      - The two decoders never hold the same buffer.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_dispatch_prompt``
      - A loaded buffer is dispatched in the same cycle when any decoder is
        idle.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_path_order``
      - Path beats leave in sequence-number order, with nothing lost or
        repeated.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_path_eight``
      - Every decode gives exactly eight path beats, the last one flagged.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
    * - ``a_path_hold``
      - A stalled path beat stays valid with the same payload.
-     - bounded, 30 cycles
+     - unbounded (k-induction, depth 3)
+   * - ``h_buffers``
+     - Helper: the buffer states agree with the load in progress, with the
+       queue of loaded buffers (every entry full and carrying the next
+       sequence numbers) and with the buffers held by the decoders.
+     - unbounded (k-induction, depth 3)
+   * - ``h_order``
+     - Helper: every order-queue entry matches the current decode of its
+       decoder, or the last path of the previous decode when the decoder
+       was started again while that path still waits at the head.
+     - unbounded (k-induction, depth 3)
+   * - ``h_decoders``
+     - Helper: each stand-in decoder is queued once while busy, and twice
+       in the restarted case above. Its output register and path count
+       agree with the beats sent at the port.
+     - unbounded (k-induction, depth 3)
 
-The bounded run checks every property for 30 cycles from reset with
-smtbmc and bitwuzla. With the shortest stand-in latencies a single-beat
-candidate has all eight paths out 12 cycles after it is taken. In 30 cycles
-both decoders finish two decodes each, buffers are freed and loaded again,
-and both the queue of loaded buffers and the order queue wrap (the order
-queue at its fifth dispatch, near cycle 25). abc pdr did not decide any of
-the dispatcher properties except ``a_start_idle`` within 4 minutes each, so
-the others stay bounded until the harness gets helper invariants.
+All thirteen are proved together by smtbmc with yices in about 3 s.
+Without the helpers abc pdr decided none of the properties but
+``a_start_idle`` within 4 minutes each, and the others were checked only to
+30 cycles from reset. The helpers also run in the simulator, where they
+held for 30,000 cycles with three seeds.
 
 Scheduler
 ---------
@@ -218,8 +238,11 @@ With the helper all ten are proved together in about 60 s. The harness reads
 ``sel_reg`` and the descriptor read address by hierarchical reference, so
 renaming them inside ``kpd_sched`` means editing ``kpd_sched_props.sv``.
 
-The sby script maps the memories to flops and optimizes before the proof
-(``memory_map`` and ``opt -full``). SymbiYosys otherwise maps them after its
+The sby script makes undriven nets free inputs, then maps the memories to
+flops and optimizes before the proof (``setundef -undriven -anyseq``,
+``memory_map`` and ``opt -full``). Without the first step ``opt`` fixed the
+undriven read data of the RAM stand-in, and with it the descriptor's last
+symbol that readiness compares, to a constant. SymbiYosys otherwise maps them after its
 own optimization, and the model of the 32-entry tables grows to over two
 million gates, which took 90 s to build and made BMC impractical.
 
@@ -319,18 +342,23 @@ any entry. The simulator bench runs the same harness on the real CAM, hash,
 RAMs and divider, with random configuration reads.
 
 The harness counts the new decodes (list state ``L_NEW_WR``) of the set
-being mapped per window and class, folds them into the kept counts at the
+being mapped per window and class. It folds them into the kept counts at the
 next set's checkpoint or at the commit, and discards them when the list
-enters its rollback. It records the visit index of every checkpoint, a
-roll, and the quotients that the limit unit receives. The rule we prove is
-the specification's: within the mapping of one cell and slot, sets are
-started in ascending visit order (visit ``v`` is CSS set ``v`` for ``v < 10``
-and USS set ``v - 10`` above), once a set is rolled back nothing is added
-and no set is started until the commit, a rolled-back set contributes
-nothing to the committed counts, and every committed count is exactly the
-number of new decodes of its window and class in the sets that were kept.
-Together these say that no decode of a later set is committed once an
-earlier set of the slot was dropped for the limit.
+enters its rollback. It also records the visit index of every checkpoint, a
+rollback, and the quotients that the limit unit receives. The rule we prove
+is the specification's, for the mapping of one cell in one slot:
+
+* sets are started in ascending visit order, where visit ``v`` is CSS set
+  ``v`` for ``v < 10`` and USS set ``v - 10`` from 10 up,
+* once a set is rolled back, no decode is added and no set is started
+  before the commit,
+* a rolled-back set adds nothing to the committed counts, and every
+  committed count is exactly the number of new decodes of its window and
+  class in the sets that were kept.
+
+Together these mean that no decode of a set is committed once an earlier
+CSS set or lower-indexed USS set of the same slot was dropped for the
+limit, and that a set is either mapped whole or not at all.
 
 .. list-table::
    :header-rows: 1
@@ -376,11 +404,8 @@ earlier set of the slot was dropped for the limit.
        equal the products of the configuration.
      - unbounded (k-induction, depth 3)
 
-k-induction proves the properties for every depth, not only the first
-three cycles: the basecase checks three cycles from reset, and the step
-shows that three cycles that satisfy every assertion are always followed
-by one that does. Without the helpers the step failed on unreachable
-states, such as a commit in flight during mapping. The proof uses smtbmc
+Without the helpers the induction step failed on unreachable states, such
+as a commit in flight during mapping. The proof uses smtbmc
 with bitwuzla, which took 144 s for all twelve. With yices the induction
 step of the limit products had not finished after 10 minutes.
 
@@ -389,7 +414,7 @@ CRC check and result queue
 
 The harness instantiates ``kpd_crc`` with the datapath reset held
 inactive. ``dv/formal/kpd_crc_path_stub.sv`` stands in for
-``kpd_crc_path``: after a start it works for a free number of cycles and
+``kpd_crc_path``. After a start it works for a free number of cycles and
 then loads a free 24-bit syndrome and free info bits into its output
 registers, with ``done`` one cycle later as in the real unit. The
 deinterleaving and the CRC itself are therefore not part of this proof
@@ -401,8 +426,8 @@ free.
 
 The harness keeps its own copy of RNTI entries 0 to 3 as read from the
 snapshot, and at every path check it decides itself whether the syndrome
-passes: ``z_0 .. z_7`` zero and ``z_8 .. z_23`` equal to a valid entry whose
-type is in the descriptor's RNTI-type mask. It records this for the path
+passes, that is whether ``z_0 .. z_7`` are zero and ``z_8 .. z_23`` equal a
+valid entry whose type is in the descriptor's RNTI-type mask. It records this for the path
 that the check declares the winner (the pass signal in its decide state).
 For the result queue it counts results pushed and beat sets sent at the
 port, and tracks one result chosen by a free input (``track_pick``) at its
@@ -458,11 +483,18 @@ proof.
 Planted faults
 --------------
 
-Every property was shown to fail. ``run_formal.py`` copies the product file
+Every property was shown to fail. The faults below are deliberate test bugs,
+applied only to copies of the product files. ``run_formal.py`` copies the product file
 into ``build/formal/faults``, changes one line in the copy and runs a BMC with
-yices of 20 cycles (FIFO, LLR buffers), 24 cycles (dispatcher) or 32 cycles
-(scheduler, which needs two whole jobs for some faults). The helpers are
-removed for these runs, so the fault must be caught by the named property. The fault passes only when the
+yices of 20 cycles (FIFO, LLR buffers), 24 cycles (dispatcher), 32 cycles
+(scheduler, which needs two whole jobs for some faults), 50 cycles (CRC
+check) or 60 cycles (planner). The helpers are
+removed for these runs, so the fault must be caught by the named property.
+For the CRC check and the planner every other property is removed as
+well, because the BMC stalled near 40 cycles when it had to clear all of
+them at every step. The first decode of the CRC harness ends about 43
+cycles after reset (the snapshot copy takes 31 reads), and the planner's
+first new decode about 40 cycles after its start. The fault passes only when the
 named property is among those that fail. A fault whose text is no longer
 found in the product fails too, so the list must follow edits of the RTL.
 ``make formal-sim`` runs the same copies in the simulator and expects it to
@@ -565,6 +597,39 @@ stop on the same assertion.
    * - ``llrbuf_release_lost``
      - A release that comes before the closed event is forgotten.
      - ``a_free_prompt``
+   * - ``plan_limit_past``
+     - The decode limit is compared with one more than ``M``.
+     - ``a_count_limit``
+   * - ``plan_commit_extra``
+     - A commit reports one C decode more than the list holds.
+     - ``a_commit_whole``
+   * - ``plan_drop_continues``
+     - After a rollback pass 2 goes on with the next occasion.
+     - ``a_drop_final``
+   * - ``plan_uss_first``
+     - The visit unit takes visits 0 to 9 as USS.
+     - ``a_set_order``
+   * - ``plan_quotient_raises``
+     - The scaled ``M`` is taken even when it is above ``M_MAX``.
+     - ``a_limit_value``
+   * - ``plan_sum_three``
+     - The cell sum leaves out the cells of mu = 3.
+     - ``a_limit_request``
+   * - ``crc_check_no_crc``
+     - The RNTI match ignores ``z_0 .. z_7``.
+     - ``a_post_match``
+   * - ``crc_check_any_type``
+     - An RNTI is usable whatever its type.
+     - ``a_post_match``
+   * - ``crc_push_twice``
+     - A hit is pushed in the finish state as well.
+     - ``a_post_once``
+   * - ``crc_push_valid``
+     - The push waits for a non-empty result queue instead of room.
+     - ``a_verdict_result``
+   * - ``crc_out_header_lost``
+     - The output stage drops the first beat of a result.
+     - ``a_track_result``
 
 Results
 -------
@@ -579,36 +644,67 @@ Results
    * - FIFO, five properties, unbounded
      - proved
      - 1 s
-   * - Dispatcher ``a_start_idle``, unbounded
+   * - Dispatcher, ten properties and three helpers, unbounded
      - proved
-     - 2 s
-   * - Dispatcher, ten properties, 30 cycles
-     - no counterexample
-     - 300 s
+     - 3 to 4 s
    * - Scheduler, ten properties, unbounded
      - proved
-     - 63 s
+     - 63 to 94 s
    * - LLR buffers, six properties, unbounded
      - proved
      - 15 to 35 s
-   * - 30 planted faults, BMC
+   * - Planner, seven properties and five helpers, unbounded
+     - proved
+     - 144 to 170 s
+   * - CRC check, five properties and four helpers, unbounded
+     - proved
+     - 4 to 11 s
+   * - 30 planted faults of the first four blocks, BMC
      - all caught by their property
-     - 1 to 7 s each, 22 s for ``sched_busy_both``
-   * - Simulator, four harnesses, 20,000 or 30,000 cycles
+     - 1 to 16 s each, 22 s for ``sched_busy_both``
+   * - 5 planted faults of the CRC check, BMC
+     - all caught by their property
+     - 16 to 29 s each
+   * - 6 planted faults of the planner, BMC
+     - all caught by their property
+     - 3 to 58 s each
+   * - Simulator, six harnesses, 20,000 to 40,000 cycles
      - no assertion failed
      - under 1 s each
-   * - Simulator, 30 planted faults
+   * - Simulator, 41 planted faults
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` takes about 7 minutes on this machine, most of it in
-the bounded dispatcher run. The scheduler and LLR buffer proofs and their
-faults add about 3 minutes of it.
+A whole ``make formal`` took FORMAL_TIME on this machine while about seven
+other jobs loaded it, and ``make formal-sim`` took 22 s. The planner proof
+and its faults are the largest part. The dispatcher's bounded run, which
+took about 5 minutes, is gone.
 
 Not covered
 -----------
 
-* The dispatcher proofs other than ``a_start_idle`` are bounded, as above.
+* The planner proof covers pass 2 of one cell with sets 0 to 3 and
+  occasions at symbols 0 and 1. Pass 1, the windows and the QCL-TypeD rule
+  are outside it. The first CCE, merging and the number of distinct CCEs
+  are not checked, because the CAM, the occupancy map and the divider are
+  free, and the masks that a rollback restores in the decode list are not
+  compared with their values before the set.
+* A rollback that keeps the counts of the rolled-back set shows at the
+  commit about 75 cycles after the cell's start, past the fault BMC. In a
+  run by hand it was caught by ``a_commit_whole`` in the simulator, and the
+  BMC had reached cycle 48 after 4 minutes. It is not in the fault list.
+* The CRC proof takes the syndrome and info bits of a path as free values,
+  so deinterleaving and the CRC computation rest on the CRC bench. Size
+  qualification, the reported set, the margin and the payload are not
+  checked. RNTI entries 4 to 15 are assumed invalid, and the datapath reset
+  is held inactive.
+* A whole result lost from the result queue needs three decodes, about
+  130 cycles, which is past the fault BMC. In a run by hand such a fault
+  (the queue popped on any beat of the output stage) was caught by
+  ``a_track_result`` in the simulator, while a BMC of 140 cycles had
+  reached cycle 90 after 5 minutes. It is not in the fault list, and the
+  listed fault ``crc_out_header_lost`` drops the first beat of a result
+  instead.
 * ``m_k`` and the path payload are not compared with the candidate's own
   values, only ``m_seq``.
 * ``kpd_cfg`` (shadow writes during the copy, COMMIT clearing) has no proofs

@@ -12,7 +12,9 @@ on the result port with the model. Behaviour is defined in
 Tests are named by bench and test, for example ``llrbuf/framing`` is the
 test ``framing`` of the LLR buffer bench and ``top/main_path`` the top-level
 scenario ``main_path.json``. Cases that no test reaches yet are named as
-such in the tables.
+such in the tables. A name such as ``formal/plan`` is a proof of
+``make formal``, described with its properties, sizes and planted faults in
+``formal.rst``.
 
 Coverage
 --------
@@ -101,7 +103,7 @@ Planning
      - ``plan/merge_same_k``
      - ``plan_commit_both_lists``
    * - Limits, rollback and the drop causes
-     - ``plan/css_at_limit``, ``plan/css_over_limit``, ``plan/uss_120_rollback``, ``plan/ca_four_cells``
+     - ``plan/css_at_limit``, ``plan/css_over_limit``, ``plan/uss_120_rollback``, ``plan/ca_four_cells``, ``formal/plan``
      - ``plan_css_over_limit``, ``plan_overbook_pcell``, ``plan_overbook_scell``
    * - Size budget and CORESET geometry
      - ``plan/geometry``
@@ -228,7 +230,7 @@ Decoder
      - ``scl/py3gpp_noiseless``, ``scl/model_noiseless``, ``scl/model_noisy_n*``, ``scl/model_rate_recovered``, ``scl/model_llr_extremes``
      - ``scl_paths_done``
    * - Dispatcher order with two decoders
-     - the same bench with ``DECODERS=2``
+     - the same bench with ``DECODERS=2``, ``formal/scl``
      -
    * - Input gaps, output backpressure, reset in mid decode
      - ``scl/model_backpressure``, ``scl/reset_mid_decode``
@@ -248,13 +250,13 @@ CRC check and results
      - Tests
      - Cover points
    * - CRC, RNTI match, size selection and payload
-     - ``crc/size_a1``, ``crc/size_a11``, ``crc/size_a12``, ``crc/size_a40``, ``crc/size_a140``, ``crc/two_rntis``, ``crc/padding_nonzero``, ``crc/rnti_type_miss``, ``crc/crc_error``
+     - ``crc/size_a1``, ``crc/size_a11``, ``crc/size_a12``, ``crc/size_a40``, ``crc/size_a140``, ``crc/two_rntis``, ``crc/padding_nonzero``, ``crc/rnti_type_miss``, ``crc/crc_error``, ``formal/crc``
      - ``crc_result_posted``, ``crc_rnti_c``, ``crc_rnti_si``
    * - Margin
      - ``crc/margin_sign``
      -
    * - Result queue full and port backpressure
-     - ``crc/backpressure``, ``top/backpressure``
+     - ``crc/backpressure``, ``top/backpressure``, ``formal/crc``
      - ``crc_queue_full``, ``crc_result_stalled``
    * - DP_RESET with a beat set half sent
      - ``crc/dp_reset``, ``top/dp_reset_mid``

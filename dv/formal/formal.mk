@@ -1,10 +1,11 @@
-# Formal proofs of the FIFO, the list-decoder dispatcher, the scheduler and the
-# LLR buffers, and the same properties as concurrent assertions in the simulator
+# Formal proofs of the FIFO, the list-decoder dispatcher, the scheduler, the
+# LLR buffers, the planner's limits and the CRC check, and the same properties
+# as concurrent assertions in the simulator
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_PY    := $(ROOT)/dv/formal/run_formal.py
 
-# The bounded dispatcher proof takes about five minutes alone and several
-# times that while the other check groups load the machine.
+# The planner proof takes two to three minutes alone and several times that
+# while the other check groups load the machine.
 FORMAL_TIMEOUT ?= 2400
 
 .PHONY: formal formal-sim

@@ -1,18 +1,15 @@
 [tasks]
 prove
-kind
 fault
 
 [options]
 prove: mode prove
-kind: mode prove
-kind: depth 3
+prove: depth 3
 fault: mode bmc
 fault: depth 50
 
 [engines]
-prove: abc pdr
-kind: smtbmc yices
+prove: smtbmc yices
 fault: smtbmc yices
 
 [script]

@@ -100,6 +100,9 @@ module kpd_crc_props (
   reg  [         RNTIS*3-1:0] rnti_type;
   reg  [        RNTIS*16-1:0] rnti_value;
   integer                     entry;
+  integer                     match_entry;
+  integer                     usable_entry;
+  integer                     load_entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,9 +129,9 @@ module kpd_crc_props (
   reg path_match;
   always @* begin
     path_match = 1'b0;
-    for (entry = 0; entry < RNTIS; entry = entry + 1) begin
-      if (rnti_valid[entry] && desc_types[rnti_type[entry*3+:3]] && syndrome[23:16] == 8'd0 &&
-          syndrome[15:0] == rnti_value[entry*16+:16])
+    for (match_entry = 0; match_entry < RNTIS; match_entry = match_entry + 1) begin
+      if (rnti_valid[match_entry] && desc_types[rnti_type[match_entry*3+:3]] && syndrome[23:16] == 8'd0 &&
+          syndrome[15:0] == rnti_value[match_entry*16+:16])
         path_match = 1'b1;
     end
   end
@@ -209,8 +212,8 @@ module kpd_crc_props (
   wire in_check = (state == S_PATH) || (state == S_CHECK) || (state == S_DECIDE);
   reg [RNTIS-1:0] usable;
   always @* begin
-    for (entry = 0; entry < RNTIS; entry = entry + 1)
-      usable[entry] = rnti_valid[entry] & desc_types[rnti_type[entry*3+:3]];
+    for (usable_entry = 0; usable_entry < RNTIS; usable_entry = usable_entry + 1)
+      usable[usable_entry] = rnti_valid[usable_entry] & desc_types[rnti_type[usable_entry*3+:3]];
   end
 
   wire snapshot_ok = u_crc.rnti_valid_reg == {{(16 - RNTIS) {1'b0}}, rnti_valid} &&
@@ -228,14 +231,14 @@ module kpd_crc_props (
     load_ok = (read_pending == u_crc.read_pending_reg) && (!read_pending || read_word == capture_word);
     if (state == S_LOAD) begin
       if (read_pending && capture_index != read_index - 5'd1) load_ok = 1'b0;
-      for (entry = 0; entry < 16; entry = entry + 1) begin
-        if (15 + entry < captured) begin
-          if (entry < RNTIS) begin
-            if (u_crc.rnti_valid_reg[entry] != rnti_valid[entry] ||
-                u_crc.rnti_type_reg[entry*3+:3] != rnti_type[entry*3+:3] ||
-                u_crc.rnti_value_reg[entry*16+:16] != rnti_value[entry*16+:16])
+      for (load_entry = 0; load_entry < 16; load_entry = load_entry + 1) begin
+        if (15 + load_entry < captured) begin
+          if (load_entry < RNTIS) begin
+            if (u_crc.rnti_valid_reg[load_entry] != rnti_valid[load_entry] ||
+                u_crc.rnti_type_reg[load_entry*3+:3] != rnti_type[load_entry*3+:3] ||
+                u_crc.rnti_value_reg[load_entry*16+:16] != rnti_value[load_entry*16+:16])
               load_ok = 1'b0;
-          end else if (u_crc.rnti_valid_reg[entry]) begin
+          end else if (u_crc.rnti_valid_reg[load_entry]) begin
             load_ok = 1'b0;
           end
         end

@@ -10,7 +10,7 @@ fault: depth 60
 
 [engines]
 prove: smtbmc bitwuzla
-fault: smtbmc bitwuzla
+fault: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I common kpd_ram_sp_stub.sv kpd_plan_cam_stub.sv kpd_plan_hash_stub.sv kpd_plan_visit.v kpd_plan_limits.v kpd_plan_list.v kpd_plan_pass2.v kpd_plan_props.sv --top kpd_plan_props

@@ -213,6 +213,9 @@ module kpd_plan_props (
   reg  [          4:0] last_visit;
   reg                  dropped;
   integer              window;
+  integer              kept_window;
+  integer              check_window;
+  integer              cur_window;
 
   always @(posedge clk) begin
     if (!rst_n || cell_start) begin
@@ -252,8 +255,8 @@ module kpd_plan_props (
   reg [COUNT_W+2:0] kept_total;
   always @* begin
     kept_total = {(COUNT_W + 3) {1'b0}};
-    for (window = 0; window < 4; window = window + 1)
-      kept_total = kept_total + kept_c[window*COUNT_W+:COUNT_W] + kept_s[window*COUNT_W+:COUNT_W];
+    for (kept_window = 0; kept_window < 4; kept_window = kept_window + 1)
+      kept_total = kept_total + kept_c[kept_window*COUNT_W+:COUNT_W] + kept_s[kept_window*COUNT_W+:COUNT_W];
   end
 
   // limits expected from the configuration and the quotients returned
@@ -293,16 +296,16 @@ module kpd_plan_props (
   reg counts_ok;
   always @* begin
     counts_ok = 1'b1;
-    for (window = 0; window < 4; window = window + 1) begin
-      if (u_pass2.u_list.c_count_reg[window*7+:7] !=
-          kept_c[window*COUNT_W+:COUNT_W] + cur_c[window*COUNT_W+:COUNT_W])
+    for (check_window = 0; check_window < 4; check_window = check_window + 1) begin
+      if (u_pass2.u_list.c_count_reg[check_window*7+:7] !=
+          kept_c[check_window*COUNT_W+:COUNT_W] + cur_c[check_window*COUNT_W+:COUNT_W])
         counts_ok = 1'b0;
-      if (u_pass2.u_list.s_count_reg[window*7+:7] !=
-          kept_s[window*COUNT_W+:COUNT_W] + cur_s[window*COUNT_W+:COUNT_W])
+      if (u_pass2.u_list.s_count_reg[check_window*7+:7] !=
+          kept_s[check_window*COUNT_W+:COUNT_W] + cur_s[check_window*COUNT_W+:COUNT_W])
         counts_ok = 1'b0;
-      if (mapping && u_pass2.u_list.save_c_reg[window*7+:7] != kept_c[window*COUNT_W+:COUNT_W])
+      if (mapping && u_pass2.u_list.save_c_reg[check_window*7+:7] != kept_c[check_window*COUNT_W+:COUNT_W])
         counts_ok = 1'b0;
-      if (mapping && u_pass2.u_list.save_s_reg[window*7+:7] != kept_s[window*COUNT_W+:COUNT_W])
+      if (mapping && u_pass2.u_list.save_s_reg[check_window*7+:7] != kept_s[check_window*COUNT_W+:COUNT_W])
         counts_ok = 1'b0;
     end
   end
@@ -310,8 +313,8 @@ module kpd_plan_props (
   reg [COUNT_W+2:0] cur_total;
   always @* begin
     cur_total = {(COUNT_W + 3) {1'b0}};
-    for (window = 0; window < 4; window = window + 1)
-      cur_total = cur_total + cur_c[window*COUNT_W+:COUNT_W] + cur_s[window*COUNT_W+:COUNT_W];
+    for (cur_window = 0; cur_window < 4; cur_window = cur_window + 1)
+      cur_total = cur_total + cur_c[cur_window*COUNT_W+:COUNT_W] + cur_s[cur_window*COUNT_W+:COUNT_W];
   end
 
   wire [COUNT_W+3:0] all_total = {1'b0, kept_total} + {1'b0, cur_total};

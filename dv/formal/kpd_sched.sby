@@ -14,6 +14,7 @@ fault: smtbmc yices
 [script]
 read_slang -D FORMAL -I common kpd_ram_sp_stub.sv kpd_sched_age.v kpd_sched.v kpd_sched_props.sv --top kpd_sched_props
 prep -top kpd_sched_props
+setundef -undriven -anyseq
 memory_map
 opt -full
 fault: chformal -remove c:h_tracked

@@ -1,25 +1,21 @@
 [tasks]
-start
-bounded
+prove
 fault
 
 [options]
-start: mode prove
-bounded: mode bmc
-bounded: depth 30
+prove: mode prove
+prove: depth 3
 fault: mode bmc
 fault: depth 24
 
 [engines]
-start: abc pdr
-bounded: smtbmc bitwuzla
+prove: smtbmc yices
 fault: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I common kpd_fifo.v kpd_scl.v kpd_scl_dec_stub.sv kpd_scl_props.sv --top kpd_scl_props
 prep -top kpd_scl_props
-start: chformal -remove c:a_load_owned c:a_dispatch_full c:a_dispatch_order c:a_owner_busy
-start: chformal -remove c:a_owner_exclusive c:a_dispatch_prompt c:a_path_order c:a_path_eight c:a_path_hold
+fault: chformal -remove c:h_*
 
 [files]
 ../../rtl/common/kpd_fifo.v
