@@ -405,9 +405,11 @@ limit, and that a set is either mapped whole or not at all.
      - unbounded (k-induction, depth 3)
 
 Without the helpers the induction step failed on unreachable states, such
-as a commit in flight during mapping. The proof uses smtbmc
-with bitwuzla, which took 144 s for all twelve. With yices the induction
-step of the limit products had not finished after 10 minutes.
+as a commit in flight during mapping. The harness reads the states and
+counters of pass 2, the list and the limit unit by hierarchical reference,
+so renaming them means editing ``kpd_plan_props.sv``. The proof uses smtbmc
+with bitwuzla, which took 144 to 170 s for all twelve. With yices the
+induction step had not finished after 10 minutes.
 
 CRC check and result queue
 --------------------------
@@ -470,7 +472,9 @@ the first beat of the next set once nothing is ahead.
        result sits at its slot in the queue or in the output stage.
      - unbounded (k-induction, depth 3)
 
-All nine are proved together by smtbmc with yices in about 11 s. With abc
+All nine are proved together by smtbmc with yices in 4 to 11 s. The harness
+reads the state, the snapshot copies, the winner flag and both queues of
+``kpd_crc`` by hierarchical reference. With abc
 pdr and no helpers, ``a_post_match`` and ``a_track_result`` were still open
 after three minutes.
 
@@ -664,7 +668,7 @@ Results
      - 1 to 16 s each, 22 s for ``sched_busy_both``
    * - 5 planted faults of the CRC check, BMC
      - all caught by their property
-     - 16 to 29 s each
+     - 13 to 29 s each
    * - 6 planted faults of the planner, BMC
      - all caught by their property
      - 3 to 58 s each
@@ -675,10 +679,11 @@ Results
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` took FORMAL_TIME on this machine while about seven
-other jobs loaded it, and ``make formal-sim`` took 22 s. The planner proof
-and its faults are the largest part. The dispatcher's bounded run, which
-took about 5 minutes, is gone.
+A whole ``make formal`` (96 checks) took 9 minutes 17 s on this machine
+while other jobs loaded it, and ``make formal-sim`` (47 checks) took 13 to
+22 s. The planner proof and its faults take about 4 minutes of it, the
+scheduler proof and its faults about 3. The dispatcher's bounded run, which
+took about 5 minutes, is no longer needed.
 
 Not covered
 -----------
@@ -731,4 +736,6 @@ need tied to zero. Its timing contract is what the dispatcher relies on:
 ``start_ready`` only when idle, one ``buf_release`` pulse after the last
 buffer read, and eight beats with ``m_last`` on the eighth. If the dispatcher
 is renamed inside, the hierarchical references at the top of
-``kpd_scl_props.sv`` and the fault texts in ``run_formal.py`` follow.
+``kpd_scl_props.sv`` and the fault texts in ``run_formal.py`` follow. The
+helpers also read the registers of both queues and of the stand-in, so a
+change of the stand-in's registers means editing them too.
