@@ -488,18 +488,18 @@ Planted faults
 --------------
 
 Every property was shown to fail. The faults below are deliberate test bugs,
-applied only to copies of the product files. ``run_formal.py`` copies the product file
-into ``build/formal/faults``, changes one line in the copy and runs a BMC with
-yices of 20 cycles (FIFO, LLR buffers), 24 cycles (dispatcher), 32 cycles
-(scheduler, which needs two whole jobs for some faults), 50 cycles (CRC
-check) or 60 cycles (planner). The helpers are
+applied only to copies of the product files. ``run_formal.py`` copies the
+product file into ``build/formal/faults``, changes one line in the copy and
+runs a BMC with yices of 20 cycles (FIFO, LLR buffers), 24 cycles
+(dispatcher), 32 cycles (scheduler, which needs two whole jobs for some
+faults), 50 cycles (CRC check) or 60 cycles (planner). The helpers are
 removed for these runs, so the fault must be caught by the named property.
-For the CRC check and the planner every other property is removed as
-well, because the BMC stalled near 40 cycles when it had to clear all of
-them at every step. The first decode of the CRC harness ends about 43
-cycles after reset (the snapshot copy takes 31 reads), and the planner's
-first new decode about 40 cycles after its start. The fault passes only when the
-named property is among those that fail. A fault whose text is no longer
+For the CRC check and the planner every other property is removed as well,
+because the BMC stalled near 40 cycles when it had to clear all of them at
+every step. The first decode of the CRC harness ends about 43 cycles after
+reset (the snapshot copy takes 31 reads), and the planner's first new
+decode comes about 40 cycles after its start. The fault passes only when
+the named property is among those that fail. A fault whose text is no longer
 found in the product fails too, so the list must follow edits of the RTL.
 ``make formal-sim`` runs the same copies in the simulator and expects it to
 stop on the same assertion.
@@ -665,7 +665,7 @@ Results
      - 4 to 11 s
    * - 30 planted faults of the first four blocks, BMC
      - all caught by their property
-     - 1 to 16 s each, 22 s for ``sched_busy_both``
+     - 1 to 16 s each, 22 to 45 s for ``sched_busy_both``
    * - 5 planted faults of the CRC check, BMC
      - all caught by their property
      - 13 to 29 s each
