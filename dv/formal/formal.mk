@@ -1,10 +1,11 @@
-# Formal proofs of the FIFO, the list-decoder dispatcher, the scheduler and the
-# LLR buffers, and the same properties as concurrent assertions in the simulator
+# Formal proofs of the FIFO, the list-decoder dispatcher, the scheduler, the
+# LLR buffers, the planner's limits and the CRC check, and the same properties
+# as concurrent assertions in the simulator
 FORMAL_BUILD := $(ROOT)/build/formal
 FORMAL_PY    := $(ROOT)/dv/formal/run_formal.py
 
-# The bounded dispatcher proof takes about five minutes alone and several
-# times that while the other check groups load the machine.
+# The planner proof takes two to three minutes alone and several times that
+# while the other check groups load the machine.
 FORMAL_TIMEOUT ?= 2400
 
 .PHONY: formal formal-sim
@@ -24,7 +25,7 @@ formal-sim:
 	  if [ "$$expect" = "missing" ]; then \
 	    echo "FAIL sim $$name: fault text not found in the product"; fail=$$((fail + 1)); continue; \
 	  fi; \
-	  ( cd $(FORMAL_BUILD)/sim && $(call SIM_TB,$(ROOT)/rtl/common,$$files,$$top,$(SEED)) ) \
+	  ( cd $(FORMAL_BUILD)/sim && $(call SIM_TB,$(ROOT)/rtl/common $(ROOT)/rtl/tables,$$files,$$top,$(SEED)) ) \
 	    > $$log 2>&1 < /dev/null; rc=$$?; \
 	  if [ "$$expect" = "-" ]; then \
 	    if [ $$rc -eq 0 ] && grep -q "cycles" $$log && ! grep -q "ERROR" $$log; then \
