@@ -18,12 +18,13 @@ PYTHON    ?= python3
 -include dv/tb/perf.mk
 include dv/scripts/mutants.mk
 -include dv/scripts/coverage.mk
+-include dv/tb/regress.mk
 -include dv/unit/model/bler.mk
 -include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \
-              perf-decoder perf-occasion perf-plan perf-occupancy
+              regress-ci perf-decoder perf-occasion perf-plan perf-occupancy
 
 .PHONY: all lint lint-verilator lint-slang test elab tables test-tables clean
 

@@ -546,6 +546,9 @@ def build_case(scenario, seed_override=None):
             if delay >= 2:
                 pending.update(late)
                 late = set()
+        elif "tick_skew" in slot_spec:
+            lines.extend(skewed_ticks(fields, slot_spec["tick_skew"]))
+            late = set()
         else:
             lines.append(f"tick {mask:x} {tick_fields}")
             late = set()
@@ -580,10 +583,11 @@ def build_case(scenario, seed_override=None):
         # when it ends. Without a drain they stay where the scenario puts them.
         after = slot_spec.get("after", [])
         drained = slot_spec.get("drain", 1) is not False
-        events([e for e in after if not (drained and e["kind"] == "errors")])
+        counters = ("errors", "plan_errors")
+        events([e for e in after if not (drained and e["kind"] in counters)])
         if drained:
             lines.append(f"drain {as_int(slot_spec.get('drain', 1))}")
-            events([e for e in after if e["kind"] == "errors"])
+            events([e for e in after if e["kind"] in counters])
     lines.append("end")
     return [x for x in lines if x is not None], checks, expected_count
 
@@ -630,6 +634,8 @@ def event_line(event, configure, lines, beats_of):
         for beat in event["beats"]:
             lines.append(beats_of(beat))
         return None
+    if kind == "plan_errors":
+        return plan_error_reads(event)
     if kind == "errors":
         # ERR_COUNT and IRQ_STATUS: the model adds the plan causes and INPUT_SHORT,
         # the scenario gives the others as the specification derives them
@@ -644,6 +650,53 @@ def event_line(event, configure, lines, beats_of):
                 lines.append(f"apb w {ADDR_ERR_COUNT + 4 * i:04x} 00000000")
         return None
     raise ScenarioError(f"unknown event {kind}")
+
+
+def overwritten(expected, index):
+    """An earlier DCI whose REGs a later one overwrote need not be found."""
+    if index is None:
+        return
+    fields = expected[index].split(" ")
+    fields[10] = "0"
+    expected[index] = " ".join(fields)
+
+
+def skewed_ticks(fields, skew):
+    """Tick lines of cells that tick in different cycles, the earliest first."""
+    delays = {c: as_int(skew.get(str(c), 0)) for c in fields}
+    lines = []
+    elapsed = 0
+    for delay in sorted(set(delays.values())):
+        group = sorted(c for c in fields if delays[c] == delay)
+        if delay > elapsed:
+            lines.append(f"gap {delay - elapsed}")
+            elapsed = delay
+        mask = sum(1 << c for c in group)
+        lines.append(f"tick {mask:x} " + " ".join(f"{c} {f} {s} {b}" for c in group for f, s, b in [fields[c]]))
+    return lines
+
+
+# causes that the model itself accounts for: the plan causes and INPUT_SHORT
+MODEL_CAUSES = ["OCCASION_OVERFLOW", "OCCASION_CROSSING", "CSS_OVER_LIMIT", "OVERBOOK_SCELL", "SIZE_BUDGET",
+                "K_GT_E", "CFG_GEOMETRY", "INPUT_SHORT", "OVERBOOK_PCELL"]
+
+
+def plan_error_reads(event):
+    """ERR_COUNT and IRQ_STATUS of the model's causes only, then every counter cleared."""
+    lines = []
+    mask = 0
+    for name in MODEL_CAUSES:
+        i = CAUSES.index(name)
+        mask |= 1 << i
+        lines.append(f"apb r {ADDR_ERR_COUNT + 4 * i:04x} 00000000 cause={i}")
+    lines.append(f"apb r {ADDR_IRQ_STATUS:04x} 00000000 mask={mask:08x} causes")
+    if not event.get("read", True):
+        # a reset cut the plan short, so only the clear is in step with the model
+        lines = []
+    lines.append(f"apb w {ADDR_IRQ_STATUS:04x} 00010fff")
+    for i in range(len(CAUSES)):
+        lines.append(f"apb w {ADDR_ERR_COUNT + 4 * i:04x} 00000000")
+    return "\n".join(lines)
 
 
 def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False, m_limits=None):
@@ -726,8 +779,9 @@ def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False,
         # QPSK and the demapper's LLRs
         symbols = ((1 - 2 * scrambled_bits[0::2]) + 1j * (1 - 2 * scrambled_bits[1::2])) / math.sqrt(2)
         llr_scale = float(slot_spec.get("llr_scale", 20))
-        if snr_db is not None:
-            sigma = math.sqrt(10 ** (-float(snr_db) / 10) / 2)
+        dci_snr = dci.get("snr_db", snr_db)
+        if dci_snr is not None:
+            sigma = math.sqrt(10 ** (-float(dci_snr) / 10) / 2)
             symbols = symbols + sigma * (rng.standard_normal(len(symbols)) + 1j * rng.standard_normal(len(symbols)))
         llrs = np.empty(e)
         llrs[0::2] = symbols.real * math.sqrt(2)
@@ -741,15 +795,23 @@ def slot_grid(cell, bwp, frame, slot, slot_spec, rng, checks, interrupted=False,
         regs = sorted((first_symbol + s, prb) for s, prb in regs)
         for index, key in enumerate(regs):
             if key in used:
-                raise ScenarioError(f"REG {key} used twice in slot {slot}")
-            used[key] = True
+                if not dci.get("overlap", False):
+                    raise ScenarioError(f"REG {key} used twice in slot {slot}")
+                overwritten(expected, used[key])
+            used[key] = len(expected) if dci.get("truth", "auto") != "none" else None
             grid[key] = quantized[18 * index:18 * index + 18]
-        if snr_db is None:
+        if dci_snr is None:
             ok, decoded = self_check_decode(quantized.astype(np.float64) * (1 - 2 * gold), k, rnti, size)
             checks.append((f"cell {cell.cell} slot {slot} cce {cce} al {level}", ok and decoded == bits))
         value = sum(b << i for i, b in enumerate(bits))
         # 1: must be found, 2: may be lost to a reset, 0: noisy
-        noiseless = 0 if snr_db is not None else (2 if interrupted else 1)
+        noiseless = 0 if dci_snr is not None else (2 if interrupted else 1)
+        if dci.get("truth", "auto") == "optional":
+            noiseless = 0
+        if "report_set" in dci:
+            set_index = 10 * bwp + as_int(dci["report_set"])
+        if dci.get("truth", "auto") == "none":
+            continue
         expected.append(f"dci {cell.cell} {as_int(frame)} {slot} {first_symbol} {set_index} "
                         f"{AL_LIST.index(level)} {cce} {kind} {size} {noiseless} {value:x}")
     return grid, expected

@@ -6,6 +6,7 @@ TB_CASE_DIR  := $(TB_BUILD)/cases
 TB_SCENARIOS := $(sort $(wildcard $(ROOT)/dv/tests/cases/*.json))
 TB_CASES     := $(patsubst $(ROOT)/dv/tests/cases/%.json,$(TB_CASE_DIR)/%.case,$(TB_SCENARIOS))
 TB_SEED      ?= 1
+TB_JOBS      ?= 8
 TB_PERF_CASE := $(TB_CASE_DIR)/k164_al16.case
 
 TB_MODEL_SRC := $(filter-out %_cli.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))
@@ -16,7 +17,7 @@ TB_RTL_F     := $(TB_BUILD)/rtl.f
 TB_SV        := $(ROOT)/dv/sva/kpd_top_checker.sv $(TB_DIR)/tb_top.sv
 
 # The lead's file list names each unit's top file; the -y folders find the rest.
-TB_VFLAGS    := --cc --exe --build -j 8 --top-module tb_top --assert -Wno-fatal \
+TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tb_top --assert -Wno-fatal \
                 --x-initial unique --x-assign unique \
                 $(addprefix -I$(ROOT)/,$(RTL_INC)) \
                 $(addprefix -y $(ROOT)/rtl/,$(TB_UNIT_DIRS)) \
