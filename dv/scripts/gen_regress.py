@@ -361,8 +361,9 @@ def choose_dcis(rng, plan, cell_spec, taken):
             for z in range(4):
                 a, cls, mask = plan.sizes[z]
                 level = AL_LIST[al]
+                held = any((search_set.rnti_mask & mask) >> kind & 1 for _, kind in valid)
                 if count and level <= coreset.n_cce and (search_set.size_mask >> z) & 1 and a \
-                        and max(a, 12) + 24 <= 108 * level:
+                        and max(a, 12) + 24 <= 108 * level and (held or chance(rng, 0.1)):
                     choices.append((al, z))
         if not choices:
             continue
@@ -434,7 +435,7 @@ def random_scenario(seed):
         after = []
 
         # configuration change and BWP switch, possibly while the last slot still decodes
-        if index > 0 and chance(rng, 0.3):
+        if index > 0 and chance(rng, 0.6 if undrained else 0.25):
             spec = current[pick(rng, indices)]
             bwp = int(rng.integers(0, 4))
             spec["bwps"] = [b for b in spec["bwps"] if b["bwp"] != bwp] + [{"bwp": bwp, "mu": int(rng.integers(0, 4))}]

@@ -25,6 +25,7 @@ def run_seed(seed, args):
                                capture_output=True, text=True)
     text = generated.stdout + generated.stderr
     cycles = 0
+    stretch = ""
     if generated.returncode != 0 or not os.path.exists(case):
         why = (text.strip().splitlines() or ["generator gave no case"])[-1]
     else:
@@ -43,6 +44,8 @@ def run_seed(seed, args):
             status = 1
         found = re.search(r"^\s+\S+: (\d+) cycles, ", text, re.M)
         cycles = int(found.group(1)) if found else 0
+        found = re.search(r"longest tready-low stretch (\d+) cycles, bound (\d+) from", text)
+        stretch = f", tready low {found.group(1)} of {found.group(2)} cycles" if found else ""
         verdict = re.search(rf"^(PASS|FAIL) top_{name}(: .*)?$", text, re.M)
         if status == 0 and verdict and verdict.group(1) == "PASS":
             why = None
@@ -52,7 +55,7 @@ def run_seed(seed, args):
     with open(log, "w") as handle:
         handle.write(text)
     if why is None:
-        line = f"PASS {name} ({seconds:.1f} s, {cycles} cycles)"
+        line = f"PASS {name} ({seconds:.1f} s, {cycles} cycles{stretch})"
         for path in (scenario, case, log):
             if os.path.exists(path) and not args.keep:
                 os.remove(path)
