@@ -1,5 +1,6 @@
 // Slot planning: occasions, windows, contexts, snapshots and decode lists
 #include <algorithm>
+#include <bitset>
 
 #include "kpd_model.h"
 
@@ -191,6 +192,8 @@ void form_windows(CellWork& work, CellPlan& plan, int busy, const PlanRequest& r
   }
 }
 
+constexpr int kMaxCces = 45 * 3;
+
 int limit(int per_mu, int cap, int cells_mu, int cells_total) {
   if (cells_total <= cap) return per_mu;
   return std::min(per_mu, cap * per_mu * cells_mu / cells_total);
@@ -199,7 +202,8 @@ int limit(int per_mu, int cap, int cells_mu, int cells_total) {
 // pass 2: candidates, merging, limits
 struct MapState {
   std::vector<ContextPlan> windows;
-  std::array<std::array<std::array<uint64_t, 14>, 3>, kMaxWindows> occupancy{};  // CCE bits
+  // CCE bits; a CORESET of 45 groups and three symbols has 135 CCEs
+  std::array<std::array<std::array<std::bitset<kMaxCces>, 14>, 3>, kMaxWindows> occupancy{};
   int blind_decodes = 0;
   int cces = 0;
 };
@@ -302,8 +306,8 @@ void map_cell(CellWork& work, CellPlan& plan, const Registers& registers, const 
 
             ++state.blind_decodes;
             for (int j = cce; j < cce + l; ++j) {
-              if (!((occupied >> j) & 1)) {
-                occupied |= uint64_t{1} << j;
+              if (!occupied.test(j)) {
+                occupied.set(j);
                 ++state.cces;
               }
             }
