@@ -506,6 +506,9 @@ def random_scenario(seed):
             slot_spec["drain"] = False
             after.append({"kind": "gap", "cycles": int(rng.integers(0, 3000))})
         if drained:
+            # A cell that plans no window holds up no drain, so its pass-1 causes may still
+            # be on their way: wait out the plan target before reading the counters.
+            after.append({"kind": "gap", "cycles": 4000})
             after.append({"kind": "plan_errors", "read": reset is None})
         undrained = not drained
         if reset == "rst":
@@ -518,7 +521,7 @@ def random_scenario(seed):
     final = scenario["slots"][-1]
     if final.get("drain", 1) is False:
         del final["drain"]
-        final["after"].append({"kind": "plan_errors"})
+        final["after"] += [{"kind": "gap", "cycles": 4000}, {"kind": "plan_errors"}]
     return scenario
 
 

@@ -46,6 +46,9 @@ def run_seed(seed, args):
         cycles = int(found.group(1)) if found else 0
         found = re.search(r"longest tready-low stretch (\d+) cycles, bound (\d+) from", text)
         stretch = f", tready low {found.group(1)} of {found.group(2)} cycles" if found else ""
+        found = re.search(r"(\d+) of (\d+) transmitted DCIs found", text)
+        if found:
+            stretch += f", {found.group(1)} of {found.group(2)} DCIs found"
         verdict = re.search(rf"^(PASS|FAIL) top_{name}(: .*)?$", text, re.M)
         if status == 0 and verdict and verdict.group(1) == "PASS":
             why = None

@@ -157,6 +157,8 @@ class Bench {
   std::vector<tb::ExpectedDci> truth_;
   std::vector<kpd::Result> model_hits_;
   int decodes_ = 0;
+  int truth_expected_ = 0;
+  int truth_found_ = 0;
   int results_ = 0;
   int verdicts_ = 0;
   std::vector<uint64_t> perf_cycles_;
@@ -965,6 +967,8 @@ void Bench::check_first_cycle() {
 void Bench::check_drain() {
   tb::GroundTruthReport report = tb::compare_with_truth(model_hits_, truth_);
   for (const std::string& text : report.errors) error(text);
+  truth_expected_ += report.expected;
+  truth_found_ += report.found;
   truth_.clear();
   model_hits_.clear();
 }
@@ -1021,6 +1025,9 @@ bool Bench::run(std::string& why) {
   }
   std::printf("  %s: %llu cycles, %d decodes, %d verdicts, %d results\n", test_.name.c_str(),
               static_cast<unsigned long long>(cycle_), decodes_, verdicts_, results_);
+  if (truth_expected_ > 0)
+    std::printf("  %s: %d of %d transmitted DCIs found by the model\n", test_.name.c_str(), truth_found_,
+                truth_expected_);
   if (errors_.empty()) return true;
   why = errors_.front();
   for (size_t i = 1; i < errors_.size(); ++i) std::printf("    also %s\n", errors_[i].c_str());
