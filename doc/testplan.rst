@@ -294,3 +294,119 @@ Whole block
    * - Occupancy and latency targets
      - ``perf-decoder``, ``perf-occasion``, ``perf-plan``, ``perf-occupancy`` (one and four windows per cell and slot)
      -
+   * - Random legal configurations, DCIs, timing, commits and resets
+     - ``regress-ci`` (fixed seeds), ``make regress`` (any number of seeds), see below. Seeds that once failed: ``top/regress_49``, ``top/regress_81``, ``top/regress_125``, ``top/regress_313``, ``top/regress_341``, ``top/regress_371``, ``top/regress_422``
+     -
+
+Constrained-random regression
+-----------------------------
+
+The regression runs random but legal scenarios through the top-level
+harness, one scenario per seed. ``dv/scripts/gen_regress.py`` draws the
+scenario, ``gen_case.py`` turns it into a case file exactly as for the
+scenarios in ``dv/tests/cases``, and the harness checks every window,
+snapshot word, commit, job, gathered beat, channel beat, path, verdict and
+result against the model. The same seed always gives the same scenario and
+the same stimulus.
+
+.. list-table:: What the generator draws
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Area
+     - Drawn at random
+   * - Cells
+     - One to four of the four cell indices, physical cell IDs, the primary
+       cell (or none), band groups (mostly 0 and 1, so groups are shared),
+       one or two BWPs per cell with mu 0 to 3.
+   * - CORESETs
+     - One to three per BWP, durations 1 to 3, 1 to 45 groups in a random
+       frequency bitmap at a random RB offset inside PRB 274 (some with
+       more than 64 CCEs), interleaved with bundle sizes 2, 3 and 6, random
+       interleaver size and shift, or not interleaved. QCL-TypeD ids come
+       from 0 to 2, so they collide. DMRS scrambling IDs, hash multiplier,
+       modulus and seed. A few CORESETs are invalid.
+   * - Sets
+     - One to ten per BWP, CSS or USS, periodicity 1 to 2,560 slots, offset,
+       duration, one to three symbols (some past the CORESET's end),
+       0 to 8 candidates per AL (so counts go over the limits and past
+       ``N_CCE / L``), size and RNTI-type masks. A few name a missing CORESET.
+   * - Sizes and RNTIs
+     - One to four sizes of 1 to 140 bits with distinct ``K``, at least one
+       special-purpose size unless all four are C-RNTI sizes (SIZE_BUDGET),
+       RNTI tables of every type with some invalid entries.
+   * - Registers
+     - M_MAX up to 63, C_MAX, N_CAP and N_CELLS, so the carrier-aggregation
+       limits apply in some seeds.
+   * - Slots
+     - Two to four slots, each ticking a random subset of the cells with a
+       random BWP, frame and slot. Ticks of one slot are skewed by up to 60
+       cycles in some slots. The gap from tick to first beat is 0 to 600
+       cycles, so beats are often held during pass 1.
+   * - DCIs
+     - One to six per ticked cell, on random candidates, ALs and sizes of
+       the monitored sets, addressed to a matching RNTI or (one in ten) to
+       an RNTI the cell does not hold. Some overwrite part of an earlier DCI.
+       Four in ten go over AWGN at -4 to 6 dB with an LLR scale of 4 to 20,
+       so DCIs are missed and CRC checks fail. The others are noiseless.
+   * - Timing
+     - LLR beat gaps (``llr_gap`` up to 0.5), short beats, shuffled REGs,
+       interleaved cells, gaps between and pauses inside symbols, result
+       port stalls (``dci_stall`` up to 0.6) and holds of up to 2,000
+       cycles.
+   * - Configuration
+     - A new BWP table and RNTI list with COMMIT between slots, mostly while
+       the previous slot still decodes, followed by a tick that switches
+       to the changed BWP in some slots.
+   * - Resets
+     - In one slot in five, ``CTRL.DP_RESET`` or ``rst_n`` at a random point
+       of the input or of the decoding, with an APB access (and the
+       waiting beat, if any) required in the first cycle after it.
+
+Besides the model comparison, every seed checks the longest stretch of
+``s_axis_llr_tready`` low against the harness bound from the work in
+flight (``ready_low_work``, 4,000 cycles plus 1,000 per decode owed when
+the stretch began), reads ERR_COUNT and IRQ_STATUS of the causes the model
+accounts for (the plan causes and INPUT_SHORT) after every drained slot, and
+checks the model's results against the transmitted DCIs at every drain.
+
+The generator decides which transmitted DCIs the model must find with its
+own plan of each request, written from the specification: the QCL-TypeD
+rule over the band group, windows, crossing and fifth-window drops, and the
+limits with rollback. A noiseless DCI whose decode survives must be found,
+with the set that the specification reports for a merged decode. Noisy
+DCIs, DCIs whose decode was dropped or overwritten, and DCIs of a slot cut
+by a reset may be missed, but a found one must match. A DCI addressed to
+an RNTI that the cell does not hold has no truth line, so finding it fails
+the seed.
+
+Not drawn: lost or broken REGs (INPUT_FRAMING), tick overruns, disabled
+cells, ticks naming an invalid BWP, mu above 3, APB errors and a COMMIT in
+the tick's cycle. TICK_OVERRUN, INPUT_UNPLANNED and INPUT_FRAMING counts
+are not checked in the regression, because the generator does not predict
+them.
+
+Running it
+~~~~~~~~~~
+
+``make -j3 regress SEEDS=100 SEED0=1`` runs seeds 1 to 100, three at a
+time, and prints one PASS or FAIL line per seed (with its run time, cycles
+and longest TREADY-low stretch against its bound), the run time per seed
+and the count. A failing seed's scenario and harness log are kept in
+``build/regress/failed``. The case file of a kept scenario is rebuilt with
+``python3 dv/scripts/gen_case.py -o DIR build/regress/failed/regress_N.json``
+and runs in the harness with ``--verbose`` for a trace. A seed that failed
+becomes a fixed scenario in ``dv/tests/cases`` once its cause is fixed.
+
+``make regress-ci`` runs seeds 1 to 70 (``REGRESS_CI_SEEDS`` in
+``dv/tb/regress.mk``) one after the other and is part of ``make test`` and
+``make check``. Together they take about 150 s of one core, and they
+include every kind of stimulus in the table above. ``make -j3 regress-coverage SEEDS=N`` builds the harness
+with line, branch and cover-point coverage, runs the seeds and merges their
+data with the coverage report of ``make coverage``
+(``build/regress/coverage/report.txt``).
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
