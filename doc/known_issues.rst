@@ -28,3 +28,9 @@ reported but does not fail the run.
    * - dispatcher-proof-depth
      - weakness
      - Nine of the ten dispatcher properties are proved only to 30 cycles from reset (``make formal``). The FIFO, scheduler and LLR-buffer properties are unbounded.
+   * - coverage-exclusions-reached
+     - weakness
+     - Two points of ``dv/coverage_exclusions.txt`` that are excluded as unreachable are hit in the regression (``make regress-coverage SEEDS=200``): the default arm of ``kpd_tab_crc_ones`` (once in each of seeds 7, 99, 106, 113, 140 and 175) and the ``n_min < 5`` branch of ``kpd_rr_frozen`` (seeds 94 and 171, thousands of cycles each). Every path and result of these seeds matched the model, so no wrong output was seen, but the reasons given for the two exclusions do not hold in simulation. The cause has not been traced.
+   * - regression-gaps
+     - weakness
+     - The random regression draws no lost or broken REGs, tick overruns, disabled cells, invalid BWPs, mu above 3, APB errors or COMMIT writes in the tick's cycle, and does not check the TICK_OVERRUN, INPUT_UNPLANNED and INPUT_FRAMING counts. Over 200 seeds it never fills the result queue or the CRC queue and never closes a window early (cover points ``crc_queue_full``, ``sched_crc_queue_full`` and ``llrbuf_input_short``). The test plan names directed tests for each of these.
