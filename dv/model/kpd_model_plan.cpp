@@ -202,7 +202,7 @@ int limit(int per_mu, int cap, int cells_mu, int cells_total) {
 // pass 2: candidates, merging, limits
 struct MapState {
   std::vector<ContextPlan> windows;
-  // CCE bits; a CORESET of 45 groups and three symbols has 135 CCEs
+  // CCE bits, up to 135 for 45 groups of three symbols
   std::array<std::array<std::array<std::bitset<kMaxCces>, 14>, 3>, kMaxWindows> occupancy{};
   int blind_decodes = 0;
   int cces = 0;

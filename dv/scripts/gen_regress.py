@@ -506,8 +506,8 @@ def random_scenario(seed):
             slot_spec["drain"] = False
             after.append({"kind": "gap", "cycles": int(rng.integers(0, 3000))})
         if drained:
-            # A cell that plans no window holds up no drain, so its pass-1 causes may still
-            # be on their way: wait out the plan target before reading the counters.
+            # A cell that plans no window holds up no drain, so we wait out the plan
+            # target before reading its pass-1 causes.
             after.append({"kind": "gap", "cycles": 4000})
             after.append({"kind": "plan_errors", "read": reset is None})
         undrained = not drained
