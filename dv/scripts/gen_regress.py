@@ -495,6 +495,9 @@ def random_scenario(seed):
             reset = "rst" if chance(rng, 0.4) else "dp_reset"
             slot_spec["interrupted"] = True
             slot_spec["async_beats"] = chance(rng, 0.6)
+            # the last slot may still decode, so the reset can cut its DCIs short too
+            if undrained:
+                scenario["slots"][-1]["interrupted"] = True
             after.append({"kind": "gap", "cycles": int(rng.integers(1, 4000))})
             after.append({"kind": reset, "cycles": int(rng.integers(2, 12)), "check": True})
             if reset == "dp_reset":

@@ -313,7 +313,8 @@ void Bench::drive() {
   }
 
   // LLR beats: a beat once offered is held until taken
-  if (!llr_valid_ && !llr_queue_.empty() && chance(rng_) >= llr_gap_) llr_valid_ = true;
+  // the beat that must be taken in the first cycle after a reset is offered without a gap
+  if (!llr_valid_ && !llr_queue_.empty() && (chance(rng_) >= llr_gap_ || first_llr_pending_)) llr_valid_ = true;
   t.s_axis_llr_tvalid = llr_valid_;
   if (llr_valid_) {
     const tb::LlrBeat& beat = llr_queue_.front();

@@ -361,15 +361,19 @@ GroundTruthReport compare_with_truth(const std::vector<kpd::Result>& hits, const
     }
   }
 
-  // A lower AL candidate inside a repeated codeword decodes the same DCI.
+  // A lower AL candidate inside a repeated codeword decodes the same DCI, and so can a
+  // higher AL candidate around it, whose repetition sums hold the whole codeword.
   for (size_t h = 0; h < hits.size(); ++h) {
     if (used[h]) continue;
     const kpd::Result& r = hits[h];
     bool alias = false;
     for (const ExpectedDci& dci : truth) {
       int span = 1 << dci.al_code;
+      int r_span = 1 << r.al_code;
+      bool inside = r.first_cce >= dci.cce && r.first_cce + r_span <= dci.cce + span;
+      bool around = dci.cce >= r.first_cce && dci.cce + span <= r.first_cce + r_span;
       if (r.cell == dci.cell && r.slot == dci.slot && r.symbol == dci.symbol && r.payload == dci.payload &&
-          r.first_cce >= dci.cce && r.first_cce + (1 << r.al_code) <= dci.cce + span)
+          (inside || around))
         alias = true;
     }
     if (alias)
