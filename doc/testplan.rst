@@ -398,10 +398,11 @@ and the count. A failing seed's scenario and harness log are kept in
 and runs in the harness with ``--verbose`` for a trace. A seed that failed
 becomes a fixed scenario in ``dv/tests/cases`` once its cause is fixed.
 
-``make regress-ci`` runs seeds 1 to 70 (``REGRESS_CI_SEEDS`` in
+``make regress-ci`` runs seeds 1 to 60 (``REGRESS_CI_SEEDS`` in
 ``dv/tb/regress.mk``) one after the other and is part of ``make test`` and
-``make check``. Together they take about 150 s of one core, and they
-include every kind of stimulus in the table above. ``make -j3 regress-coverage SEEDS=N`` builds the harness
+``make check``. Seventy seeds took 181 s of processor time, so the sixty
+take about 155 s, and they include every kind of stimulus in the table
+above. ``make -j3 regress-coverage SEEDS=N`` builds the harness
 with line, branch and cover-point coverage, runs the seeds and merges their
 data with the coverage report of ``make coverage``
 (``build/regress/coverage/report.txt``).
@@ -409,4 +410,57 @@ data with the coverage report of ``make coverage``
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+The first run of ``make -j2 regress SEEDS=500`` (seeds 1 to 500) passed
+493 seeds and failed 7. A second run, ``make -j3 regress SEEDS=1000`` with
+the first causes fixed, passed 995 of 1,000 seeds and failed 5, all
+above seed 500. A seed took 3.5 s on average and 18 s at most, generation
+included, on the shared build machine. None of the twelve failures was in
+the RTL. Each one passes after its fix and is kept as ``top/regress_N``.
+
+.. list-table:: Failing seeds
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Seeds
+     - At fault
+     - Cause and fix
+   * - 49
+     - model
+     - The model's CCE occupancy map had 64 bits, so CCEs 64 and up of a
+       large CORESET aliased onto lower ones and the CCE limit was
+       under-counted. The map now holds 135 CCEs, as the specification's
+       largest CORESET needs.
+   * - 81, 125, 313, 341, 371, 422
+     - generator
+     - Counters were read at a drain while the planner still ran pass 1
+       of a cell that had planned no window (such a cell holds up no
+       drain). The generator now waits 4,000 cycles, the plan target,
+       before the read.
+   * - 572, 791, 861
+     - generator
+     - A reset in one slot also cut short the decodes of the previous
+       slot, which had not been drained, but that slot's DCIs were still
+       required. They are now marked as cut by the reset.
+   * - 835
+     - harness
+     - An AL16 candidate around a noisy AL8 DCI decoded it again through
+       its repetition sums. The truth check accepted only lower-AL
+       aliases and now accepts this one too.
+   * - 579
+     - harness
+     - The harness's random beat gap kept back the beat that the check
+       after a reset requires in the first cycle. That beat is now
+       offered without a gap.
+
+``make -j3 regress-coverage SEEDS=200`` (seeds 1 to 200, all passed) gives
+99.3 % of the line points (1,011 of 1,018) and 99.1 % of the branch points
+(1,032 of 1,041) of the RTL, with the exclusions of ``make coverage``, and
+hits 47 of the 61 cover points. The regression alone does not hit
+``cfg_apb_error``, ``cfg_apb_wait_shadow``, ``cfg_apb_wait_active``,
+``cfg_tick_overrun``, ``cfg_plan_req_stalled``, ``plan_window_stalled``,
+``llrbuf_input_framing``, ``llrbuf_input_short``, ``llrbuf_row_unwritten``,
+``sched_crc_queue_full``, ``sched_job_without_buffer``,
+``gather_row_unwritten``, ``crc_queue_full`` and
+``crc_dp_reset_mid_result``, which the directed tests above name. It does
+hit two points that the exclusion list calls unreachable, so its report
+fails on them (``known_issues.rst``, ``coverage-exclusions-reached``).

@@ -10,7 +10,7 @@ REGRESS_COV_DIR  := $(REGRESS_DIR)/coverage
 REGRESS_COV_BIN  := $(REGRESS_COV_DIR)/obj/Vtb_top
 
 # fixed seeds of the CI run, about three minutes of one core in all
-REGRESS_CI_SEEDS := $(shell seq 1 70)
+REGRESS_CI_SEEDS := $(shell seq 1 60)
 
 .PHONY: regress regress-ci regress-coverage regress-cov-runs
 
