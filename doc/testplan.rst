@@ -415,7 +415,9 @@ The first run of ``make -j2 regress SEEDS=500`` (seeds 1 to 500) passed
 the first causes fixed, passed 995 of 1,000 seeds and failed 5, all
 above seed 500. A seed took 3.5 s on average and 18 s at most, generation
 included, on the shared build machine. None of the twelve failures was in
-the RTL. Each one passes after its fix and is kept as ``top/regress_N``.
+the RTL. Each one passes after its fix and is kept as ``top/regress_N``,
+and seeds 501 to 700 passed again with the fixes
+(``make -j2 regress SEEDS=200 SEED0=501``).
 
 .. list-table:: Failing seeds
    :header-rows: 1
