@@ -295,7 +295,7 @@ Whole block
      - ``perf-decoder``, ``perf-occasion``, ``perf-plan``, ``perf-occupancy`` (one and four windows per cell and slot)
      -
    * - Random legal configurations, DCIs, timing, commits and resets
-     - ``regress-ci`` (fixed seeds), ``make regress`` (any number of seeds), see below. Seeds that once failed: ``top/regress_49``, ``top/regress_81``, ``top/regress_125``, ``top/regress_313``, ``top/regress_341``, ``top/regress_371``, ``top/regress_422``
+     - ``regress-ci`` (fixed seeds), ``make regress`` (any number of seeds), see below. Seeds that once failed: ``top/regress_49``, ``top/regress_81``, ``top/regress_125``, ``top/regress_313``, ``top/regress_341``, ``top/regress_371``, ``top/regress_422``, ``top/regress_572``, ``top/regress_579``, ``top/regress_791``, ``top/regress_835``, ``top/regress_861``
      -
 
 Constrained-random regression
