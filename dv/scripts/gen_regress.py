@@ -420,7 +420,8 @@ def random_scenario(seed):
     harness = {"llr_gap": round(float(rng.choice([0.0, 0.05, 0.2, 0.5])), 2),
                "dci_stall": round(float(rng.choice([0.0, 0.1, 0.3, 0.6])), 2),
                "ready_low_work": 1}
-    scenario = {"name": name, "seed": seed, "cells": cells, "registers": registers, "harness": harness,
+    scenario = {"name": name, "generated": f"by dv/scripts/gen_regress.py from seed {seed}", "seed": seed,
+                "cells": cells, "registers": registers, "harness": harness,
                 "slots": []}
 
     initial = copy.deepcopy(cells)
