@@ -40,9 +40,6 @@ reported but does not fail the run.
    * - formal-undriven-folded
      - weakness
      - The LLR-buffer sby script runs ``opt -full`` before SymbiYosys makes undriven nets and undefined values free, so ``opt`` may fix them to constants (in the scheduler script this had fixed the descriptor's last symbol, and that script now runs ``setundef -undriven -anyseq`` first). A run by hand of the LLR-buffer proof with ``setundef`` first also passed, but its script is unchanged.
-   * - coverage-exclusions-reached
-     - weakness
-     - Two points of ``dv/coverage_exclusions.txt`` that are excluded as unreachable are hit in the regression (``make regress-coverage SEEDS=200``): the default arm of ``kpd_tab_crc_ones`` (once in each of seeds 7, 99, 106, 113, 140 and 175) and the ``n_min < 5`` branch of ``kpd_rr_frozen`` (seeds 94 and 171, thousands of cycles each). Every path and result of these seeds matched the model, so no wrong output was seen, but the reasons given for the two exclusions do not hold in simulation. The cause has not been traced.
    * - regression-gaps
      - weakness
      - The random regression draws no lost or broken REGs, tick overruns, disabled cells, invalid BWPs, mu above 3, APB errors or COMMIT writes in the tick's cycle, and does not check the TICK_OVERRUN, INPUT_UNPLANNED and INPUT_FRAMING counts. Over 200 seeds it never fills the result queue or the CRC queue and never closes a window early (cover points ``crc_queue_full``, ``sched_crc_queue_full`` and ``llrbuf_input_short``). The test plan names directed tests for each of these.

@@ -517,6 +517,9 @@ hits 47 of the 61 cover points. The regression alone does not hit
 ``llrbuf_input_framing``, ``llrbuf_input_short``, ``llrbuf_row_unwritten``,
 ``sched_crc_queue_full``, ``sched_job_without_buffer``,
 ``gather_row_unwritten``, ``crc_queue_full`` and
-``crc_dp_reset_mid_result``, which the directed tests above name. It does
-hit two points that the exclusion list calls unreachable, so its report
-fails on them (``known_issues.rst``, ``coverage-exclusions-reached``).
+``crc_dp_reset_mid_result``, which the directed tests above name. It also
+hit two points that were excluded as unreachable: the default arm of the
+CRC ones table and the lower bound ``n = 5`` of the code-length choice. Both
+are evaluated on every cycle, and an idle descriptor (K of 0) reaches them,
+although no valid decode does. The two exclusions were removed, so they now
+count as ordinary points.
