@@ -27,7 +27,7 @@ regress-ci: $(REGRESS_BIN)
 	@$(PYTHON) $(REGRESS_SCRIPT) --summary --out $(REGRESS_DIR)/ci $(REGRESS_CI_SEEDS)
 
 # the harness built with line, branch and cover-point coverage, merged over the seeds
-$(REGRESS_COV_BIN): $(TB_RTL_F) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h $(COV_COVER)
+$(REGRESS_COV_BIN): $(TB_RTL_F) $(TB_RTL_SRC) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h $(COV_COVER)
 	@mkdir -p $(REGRESS_COV_DIR)
 	@$(VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) $(COV_COVER) --Mdir $(REGRESS_COV_DIR)/obj -o Vtb_top \
 	  > $(REGRESS_COV_DIR)/build.log 2>&1 \

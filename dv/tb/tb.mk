@@ -15,6 +15,7 @@ TB_CFLAGS    := -std=c++17 -I$(ROOT)/dv/model -I$(TB_DIR) -I$(ROOT)/sw
 TB_UNIT_DIRS := common tables top cfg plan llrbuf sched gather rr scl crc
 TB_RTL_F     := $(TB_BUILD)/rtl.f
 TB_SV        := $(ROOT)/dv/sva/kpd_top_checker.sv $(TB_DIR)/tb_top.sv
+TB_RTL_SRC   := $(wildcard $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.vh)
 
 # The lead's file list names each unit's top file; the -y folders find the rest.
 TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tb_top --assert -Wno-fatal \
@@ -51,15 +52,15 @@ tb-model-check: $(TB_BUILD)/case_check $(TB_CASES)
 	$(PYTHON) $(ROOT)/dv/scripts/gen_case.py --check-py3gpp -o $(TB_BUILD)/cases_check $(TB_SCENARIOS)
 	$(TB_BUILD)/case_check $(TB_CASES)
 
-$(TB_BUILD)/obj/Vtb_top: $(TB_RTL_F) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
+$(TB_BUILD)/obj/Vtb_top: $(TB_RTL_F) $(TB_RTL_SRC) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
 	@$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o Vtb_top > $(TB_BUILD)/verilate.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/verilate.log; echo "FAIL top_build: see $(TB_BUILD)/verilate.log"; exit 1; }
 
-$(TB_BUILD)/cov_obj/Vtb_top: $(TB_RTL_F) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
+$(TB_BUILD)/cov_obj/Vtb_top: $(TB_RTL_F) $(TB_RTL_SRC) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
 	@$(VERILATOR) $(TB_VFLAGS) --coverage --Mdir $(TB_BUILD)/cov_obj -o Vtb_top > $(TB_BUILD)/verilate_cov.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/verilate_cov.log; echo "FAIL top_cov_build: see $(TB_BUILD)/verilate_cov.log"; exit 1; }
 
-$(TB_BUILD)/sim_obj/Vtb_top: $(TB_RTL_F) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
+$(TB_BUILD)/sim_obj/Vtb_top: $(TB_RTL_F) $(TB_RTL_SRC) $(TB_SV) $(TB_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT)/sw/kpd_regs.h
 	@$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj -o Vtb_top > $(TB_BUILD)/sim_verilate.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/sim_verilate.log; echo "FAIL top_sim_build: see $(TB_BUILD)/sim_verilate.log"; exit 1; }
 
