@@ -18,3 +18,4 @@ SIM_TB_TEMPLATE = $(SIM) sim --timescale 1ns/1ps -f {files} {tb} --top {top} --s
 # the simulator's Verilator-compatible build of a C++ harness
 SIM_VERILATE  = $(SIM) verilate
 include tools/synth.mk
+include tools/pnr.mk
