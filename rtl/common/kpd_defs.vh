@@ -120,7 +120,11 @@
 `define KPD_DESC_ADDR_W      11
 
 // decoder
+// A layout build may set KPD_NMAX lower (128 at least) to lay the decoder
+// out at a reduced size; the list, lanes and sorter stay as they are.
+`ifndef KPD_NMAX
 `define KPD_NMAX             512
+`endif
 `define KPD_NLOG_W           4
 `define KPD_CH_LLR_W         8
 `define KPD_PM_W             12
