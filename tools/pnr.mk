@@ -39,6 +39,9 @@ pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-direct
 
 .PHONY: pnr pnr-report
 
+# the synthesized netlists stay for the equivalence check
+.PRECIOUS: $(PNR_BUILD)/%/synth.v
+
 pnr:
 	@test -f "$(PNR_FLOW)" || { echo "pnr: no flow at '$(PNR_FLOW)' (FLOW_HOME unset?)"; exit 2; }
 	@test -n "$(PNR_ROUTER_EXE)" || { echo "pnr: '$(ROUTER)' not found"; exit 2; }
