@@ -256,7 +256,7 @@ Register accesses take no wait states.
    * - 0x0004
      - VERSION
      - RO
-     - ``0x00010000``.
+     - [31:24] major, [23:16] minor, [15:0] patch. Release 1.0 reads ``0x01000000``.
    * - 0x0008
      - CTRL
      - RW

@@ -35,7 +35,14 @@
 
 /* fixed values */
 #define KPD_ID_VALUE              0x4B504443u
-#define KPD_VERSION_VALUE         0x00010000u
+#define KPD_VERSION_VALUE         0x01000000u
+
+/* VERSION: release 1.0 */
+#define KPD_VERSION_MAJOR_SHIFT   24
+#define KPD_VERSION_MAJOR_MASK    0xFF000000u
+#define KPD_VERSION_MINOR_SHIFT   16
+#define KPD_VERSION_MINOR_MASK    0x00FF0000u
+#define KPD_VERSION_PATCH_MASK    0x0000FFFFu
 
 /* CTRL */
 #define KPD_CTRL_ENABLE           0x00000001u

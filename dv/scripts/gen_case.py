@@ -463,7 +463,7 @@ def build_case(scenario, seed_override=None):
 
     def configure():
         lines.append("apb r 0000 4b504443")
-        lines.append("apb r 0004 00010000")
+        lines.append("apb r 0004 01000000")
         registers = scenario.get("registers", {})
         for m, value in enumerate(registers.get("m_max", [])):
             lines.append(f"apb w {ADDR_M_MAX + 4 * m:04x} {as_int(value):08x}")

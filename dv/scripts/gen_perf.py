@@ -21,7 +21,7 @@ TICK_CYCLES = 1
 
 
 def configure_lines(scenario, cells):
-    lines = ["apb r 0000 4b504443", "apb r 0004 00010000"]
+    lines = ["apb r 0000 4b504443", "apb r 0004 01000000"]
     registers = scenario.get("registers", {})
     for m, value in enumerate(registers.get("m_max", [])):
         lines.append(f"apb w {ADDR_M_MAX + 4 * m:04x} {as_int(value):08x}")

@@ -85,7 +85,7 @@ module kpd_cfg_apb #(
   localparam [1:0] GRP_ERR_COUNT = 2'd3;
 
   localparam [31:0] ID_VALUE = 32'h4B50_4443;
-  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [31:0] VERSION_VALUE = 32'h0100_0000;
 
   // reset values of the limits, mu = 0 first
   localparam [23:0] M_MAX_RESET = {6'd20, 6'd22, 6'd36, 6'd44};

@@ -255,7 +255,7 @@ module tb_kpd_cfg;
     else
       case (a)
         16'h0000: value = 32'h4B50_4443;
-        16'h0004: value = 32'h0001_0000;
+        16'h0004: value = 32'h0100_0000;
         16'h0008: value = {30'd0, m_ctrl};
         16'h000C: begin
           value   = {23'd0, dp_busy, 4'd0, m_queued | (m_out_valid ? m_out_cells : 4'd0)};
@@ -693,7 +693,7 @@ module tb_kpd_cfg;
     rd(16'h0000, value);
     check(value == 32'h4B50_4443, "ID");
     rd(16'h0004, value);
-    check(value == 32'h0001_0000, "VERSION");
+    check(value == 32'h0100_0000, "VERSION");
     rd(16'h0030, value);
     check(value == 44, "M_MAX[0] reset");
     rd(16'h003C, value);
@@ -1184,7 +1184,7 @@ module tb_kpd_cfg;
     @(negedge clk);
     rst_n = 1'b1;
     #1;
-    check(pready && prdata == 32'h0001_0000, "access in the first cycle after reset");
+    check(pready && prdata == 32'h0100_0000, "access in the first cycle after reset");
     @(posedge clk);
     #1;
     psel    = 1'b0;
