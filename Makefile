@@ -22,6 +22,9 @@ include dv/scripts/mutants.mk
 -include dv/unit/model/bler.mk
 -include dv/formal/formal.mk
 
+# gate-level and equivalence release checks, outside make check
+include tools/gls.mk tools/equiv.mk
+
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(UNIT_TESTS)) test-top test-top-sim \
               regress-ci perf-decoder perf-occasion perf-plan perf-occupancy
