@@ -48,11 +48,11 @@ $(GLS_BUILD)/net_obj/Vgls: $(GLS_NETLIST) $(GLS_CPP) $(wildcard $(TB_DIR)/*.h) $
 	  $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) $(GLS_CPP) --Mdir $(GLS_BUILD)/net_obj -o Vgls \
 	  > $(GLS_BUILD)/net_build.log 2>&1 \
 	  || { tail -30 $(GLS_BUILD)/net_build.log; echo "FAIL gls_build: see $(GLS_BUILD)/net_build.log"; exit 1; }
-	@echo "   build: $$(cat $(GLS_BUILD)/net_build.time)"
+	@echo "   build: $$(tail -1 $(GLS_BUILD)/net_build.time)"
 
 gls: $(GLS_CASE_FILES) $(GLS_BUILD)/net_obj/Vgls
 	@$(GLS_TIME) -o $(GLS_BUILD)/net_run.time $(GLS_BUILD)/net_obj/Vgls $(GLS_RUNFLAGS) $(GLS_CASE_FILES); \
-	  status=$$?; echo "   run: $$(cat $(GLS_BUILD)/net_run.time)"; exit $$status
+	  status=$$?; echo "   run: $$(tail -1 $(GLS_BUILD)/net_run.time)"; exit $$status
 
 # Reset from X in four states: the netlist with the cell models and the macro models.
 gls-reset: $(GLS_NETLIST) $(GLS_RESET_TB)
@@ -61,7 +61,7 @@ gls-reset: $(GLS_NETLIST) $(GLS_RESET_TB)
 	@cd $(GLS_BUILD)/reset && $(GLS_TIME) -o run.time $(SIM) sim $(GLS_RESET_FLAGS) \
 	  $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS) $(GLS_RESET_TB) --top tb_gls_reset --seed $(GLS_SEED) \
 	  > sim.log 2>&1; status=$$?; \
-	  grep -E "^(PASS|FAIL|gls_reset)|Error" sim.log | head -40; echo "   run: $$(cat run.time)"; \
+	  grep -E "^(PASS|FAIL|gls_reset)|Error" sim.log | head -40; echo "   run: $$(tail -1 run.time)"; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS gls_reset" sim.log; then \
 	    grep -q "^FAIL gls_reset" sim.log || echo "FAIL gls_reset: the simulator exited $$status (see $(GLS_BUILD)/reset/sim.log)"; \
 	    exit 1; fi
