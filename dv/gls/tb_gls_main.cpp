@@ -1,8 +1,4 @@
-// Port-level harness for the synthesized netlist: drives kpd_top from case files and checks every result against the model
-//
-// The netlist has no internal channels to watch, so the model runs over the whole case
-// first, and the results at m_axis_dci are matched against its hits, every bit of every
-// beat, in any order within a drain.
+// Port-level harness for the synthesized netlist: kpd_top driven from case files, results matched against the model
 #include <array>
 #include <cstdio>
 #include <cstdlib>
