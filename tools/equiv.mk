@@ -8,7 +8,10 @@ EQUIV_WALL    ?= 3600
 EQUIV_MEMORY  ?= 10
 EQUIV_THREADS ?= 2
 EQUIV_LIBS    := $(SYNTH_STD_LIBS) $(KPD_MACRO_LIBS)
-EQUIV_SOURCES := $(addprefix $(ROOT)/,$(shell cat $(RTL_F)))
+# The RTL of the reference; another checkout may stand in while the layout's
+# RTL has not been merged.
+EQUIV_RTL     ?= $(ROOT)
+EQUIV_SOURCES  = $(addprefix $(EQUIV_RTL)/,$(shell cat $(RTL_F)))
 
 # One unit: the reference from our RTL with the defines that its layout was built
 # with, the netlist and the synthesis stages one folder below the job, and one
@@ -25,9 +28,11 @@ define equiv_unit
 	echo "$$defines" > $$dir/defines.txt; \
 	start=$$(date +%s); \
 	$(SYNTH) ref --top $$unit $(addprefix --lib ,$(KPD_MACRO_LIBS)) $$defines \
-	  $(addprefix -I $(ROOT)/,$(RTL_INC)) --findings $$dir/in/findings.txt -o $$dir/in/ref.v \
+	  $(addprefix -I $(EQUIV_RTL)/,$(RTL_INC)) --findings $$dir/in/findings.txt -o $$dir/in/ref.v \
 	  $(EQUIV_SOURCES) > $$dir/ref.log 2>&1 \
 	  || { echo "FAIL equiv_$$unit: the reference was not written (see $$dir/ref.log)"; exit 1; }; \
+	if grep -q "again, otherwise than the command line" $$dir/ref.log; then \
+	  echo "FAIL equiv_$$unit: the RTL overrides a define of the layout's build (see $$dir/ref.log)"; exit 1; fi; \
 	$(PYTHON) tools/equiv_netlist.py $$source/$(EQUIV_NETLIST) $$dir/in/net.v > $$dir/netlist.log 2>&1 \
 	  || { echo "FAIL equiv_$$unit: the netlist could not be prepared (see $$dir/netlist.log)"; exit 1; }; \
 	cp -r $$source/stages $$dir/in/stages; \
