@@ -43,3 +43,6 @@ reported but does not fail the run.
    * - regression-gaps
      - weakness
      - The random regression draws no lost or broken REGs, tick overruns, disabled cells, invalid BWPs, mu above 3, APB errors or COMMIT writes in the tick's cycle, and does not check the TICK_OVERRUN, INPUT_UNPLANNED and INPUT_FRAMING counts. Over 200 seeds it never fills the result queue or the CRC queue and never closes a window early (cover points ``crc_queue_full``, ``sched_crc_queue_full`` and ``llrbuf_input_short``). The test plan names directed tests for each of these.
+   * - gls-port-level
+     - weakness
+     - The netlist test (``make gls``) sees the synthesized block at its ports only. It runs without the bound checker, the internal channel checks and the timing checks of the top-level testbench, matches results within a drain in any order, and takes 15 of the 29 cases (the others reset the block mid-run or read registers that only the running model predicts). Unknown values are checked only by ``make gls-reset``, which runs no traffic.
