@@ -22,32 +22,32 @@ module tb_gls_reset;
   localparam logic [31:0] CtrlEnable = 32'h1;
   localparam logic [31:0] CtrlDpReset = 32'h2;
 
-  logic                                       clk = 1'b0;
-  logic                                       rst_n = 1'b0;
-  logic                                       s_apb_psel = 1'b0;
-  logic                                       s_apb_penable = 1'b0;
-  logic                                       s_apb_pwrite = 1'b0;
-  logic [                               15:0] s_apb_paddr = '0;
-  logic [                               31:0] s_apb_pwdata = '0;
-  logic [                                3:0] s_apb_pstrb = 4'hF;
-  logic [                                2:0] s_apb_pprot = '0;
-  wire                                        s_apb_pready;
-  wire  [                               31:0] s_apb_prdata;
-  wire                                        s_apb_pslverr;
-  logic                                       s_axis_llr_tvalid = 1'b0;
-  wire                                        s_axis_llr_tready;
-  logic [              `KPD_LLR_TDATA_W-1:0] s_axis_llr_tdata = '0;
-  logic [              `KPD_LLR_TUSER_W-1:0] s_axis_llr_tuser = '0;
-  logic                                       s_axis_llr_tlast = 1'b0;
-  logic [                    `KPD_CELLS-1:0] slot_tick = '0;
-  logic [       `KPD_CELLS*`KPD_FRAME_W-1:0] slot_frame = '0;
-  logic [        `KPD_CELLS*`KPD_SLOT_W-1:0] slot_num = '0;
-  logic [         `KPD_CELLS*`KPD_BWP_W-1:0] slot_bwp = '0;
-  wire                                        m_axis_dci_tvalid;
-  logic                                       m_axis_dci_tready = 1'b1;
-  wire  [              `KPD_DCI_TDATA_W-1:0] m_axis_dci_tdata;
-  wire                                        m_axis_dci_tlast;
-  wire                                        irq;
+  logic                               clk = 1'b0;
+  logic                               rst_n = 1'b0;
+  logic                               s_apb_psel = 1'b0;
+  logic                               s_apb_penable = 1'b0;
+  logic                               s_apb_pwrite = 1'b0;
+  logic [                       15:0] s_apb_paddr = '0;
+  logic [                       31:0] s_apb_pwdata = '0;
+  logic [                        3:0] s_apb_pstrb = 4'hF;
+  logic [                        2:0] s_apb_pprot = '0;
+  wire                                s_apb_pready;
+  wire  [                       31:0] s_apb_prdata;
+  wire                                s_apb_pslverr;
+  logic                               s_axis_llr_tvalid = 1'b0;
+  wire                                s_axis_llr_tready;
+  logic [       `KPD_LLR_TDATA_W-1:0] s_axis_llr_tdata = '0;
+  logic [       `KPD_LLR_TUSER_W-1:0] s_axis_llr_tuser = '0;
+  logic                               s_axis_llr_tlast = 1'b0;
+  logic [             `KPD_CELLS-1:0] slot_tick = '0;
+  logic [`KPD_CELLS*`KPD_FRAME_W-1:0] slot_frame = '0;
+  logic [ `KPD_CELLS*`KPD_SLOT_W-1:0] slot_num = '0;
+  logic [  `KPD_CELLS*`KPD_BWP_W-1:0] slot_bwp = '0;
+  wire                                m_axis_dci_tvalid;
+  logic                               m_axis_dci_tready = 1'b1;
+  wire  [       `KPD_DCI_TDATA_W-1:0] m_axis_dci_tdata;
+  wire                                m_axis_dci_tlast;
+  wire                                irq;
 
   kpd_top u_dut (
       .clk              (clk),
@@ -110,7 +110,9 @@ module tb_gls_reset;
         unknown_cycles++;
         for (int i = 0; i < 6; i++) begin
           if ($isunknown(controls[i]) && unknown_cycles <= ReportLimit)
-            $display("gls_reset: cycle %0d (%s): %s is %b", cycle, phase, control_names[i], controls[i]);
+            $display(
+                "gls_reset: cycle %0d (%s): %s is %b", cycle, phase, control_names[i], controls[i]
+            );
         end
       end
     end
@@ -145,7 +147,8 @@ module tb_gls_reset;
       waited++;
     end
     if (s_apb_pready !== 1'b1) fail($sformatf("no PREADY on the access of 0x%04h", address));
-    if (s_apb_pslverr !== 1'b0) fail($sformatf("PSLVERR %b on the access of 0x%04h", s_apb_pslverr, address));
+    if (s_apb_pslverr !== 1'b0)
+      fail($sformatf("PSLVERR %b on the access of 0x%04h", s_apb_pslverr, address));
     read_data = s_apb_prdata;
     @(negedge clk);
     s_apb_psel = 1'b0;
@@ -187,10 +190,12 @@ module tb_gls_reset;
     idle(RunCycles);
 
     if (watched < 2 * RunCycles) fail($sformatf("only %0d cycles were watched", watched));
-    if (unknown_cycles > 0) fail($sformatf("control outputs unknown in %0d of %0d cycles", unknown_cycles, watched));
+    if (unknown_cycles > 0)
+      fail($sformatf("control outputs unknown in %0d of %0d cycles", unknown_cycles, watched));
     if (failures == 0) begin
-      $display("PASS gls_reset: reset held %0d cycles, %0d cycles watched after rst_n and CTRL.DP_RESET", HoldCycles,
-               watched);
+      $display(
+          "PASS gls_reset: reset held %0d cycles, %0d cycles watched after rst_n and CTRL.DP_RESET",
+          HoldCycles, watched);
     end else begin
       $display("FAIL gls_reset: %0d failures", failures);
       $error("gls_reset failed");
