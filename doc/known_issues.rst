@@ -46,3 +46,6 @@ reported but does not fail the run.
    * - gls-port-level
      - weakness
      - The netlist test (``make gls``) sees the synthesized block at its ports only. It runs without the bound checker, the internal channel checks and the timing checks of the top-level testbench, matches results within a drain in any order, and takes 15 of the 29 cases (the others reset the block mid-run or read registers that only the running model predicts). Unknown values are checked only by ``make gls-reset``, which runs no traffic.
+   * - equiv_kpd_scl
+     - test
+     - The equivalence check of the routed ``kpd_scl`` (``make equiv``) gives no answer. At the reduced code length of its layout (``KPD_NMAX=128``) three part-selects in the decoder can read past the end of their arrays, and the unknown values that the RTL gives there cannot be proved equal to the netlist. A proof at full size got no answer within an hour.
