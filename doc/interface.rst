@@ -499,6 +499,10 @@ Requests that meet
      - Held if no published window covers it, otherwise written.
    * - Beats for a window already closed, cancelled or of an older slot
      - Dropped. Older slots and cancelled windows are dropped silently, the others raise INPUT_UNPLANNED.
+   * - A window cancelled while beats of its cell arrive
+     - Beats taken at the LLR port in or after the cycle of the cancel find the window cancelled. Earlier beats are handled as before the cancel, including an early close of the cancelled window (INPUT_SHORT) by a beat of a later window. ``tready`` is never lowered by a cancel.
+   * - A window cancelled while later windows of its cell are published
+     - The cancelled window leaves at once, head or not, and never delays a later window or a publish.
    * - A beat for a later window or a newer slot while a window is open
      - Closes the open window early (INPUT_SHORT), then is taken as a new beat.
    * - Result queue full

@@ -233,15 +233,29 @@ written bit, cleared when the buffer is bound to a window and set when the
 row is written. A row that was not written in this window reads as 18 zero
 LLRs.
 
-Each cell has a FIFO of its published windows. Only the head window of a
-cell is open. A beat goes to the head window when the slot matches and the
-symbol lies in the window. A buffer is bound to the head window at its first
+Each cell keeps its published windows in publish order, in one entry per
+context. Only the head window, the oldest of the cell, is open. A window
+leaves its entry when it closes or when its context is cancelled, whether it
+is the head or not, so a cancelled window never holds up a later window, a
+publish or the input. A context is released only after its window has left,
+so every publish is accepted in its own cycle. A beat goes to the head window
+when the slot matches and the symbol lies in the window. A buffer is bound to the head window at its first
 beat. The window closes at the ``tlast`` of its last symbol, or early (with
 INPUT_SHORT) at a beat for a later symbol, a later window or a newer slot.
 ``kpd_llrbuf`` reports to the scheduler the buffer bound, the highest symbol
 whose ``tlast`` has been seen, and the closing. A buffer is freed when its
 window is closed and the gather has finished the context's last read, or
 when the context is cancelled.
+
+A cancel reaches the beats from the cycle after its pulse. A beat handled in
+the cycle of the pulse still sees the window. It can bind a buffer, write
+rows or close the window (early, with INPUT_SHORT, if it belongs to a later
+window), and the cancel frees that buffer and discards the rows and the
+progress one cycle later. Every beat spends at least one cycle in the input
+queue, so a beat taken at the LLR port in or after the cycle of the cancel
+always finds the window cancelled. Two cancels of one cell arrive in
+different cycles, because the scheduler takes one commit a cycle, and each
+takes its own window out.
 
 A beat that no published window of its cell covers is held while the
 cell's tick is pending or in pass 1, and otherwise dropped (INPUT_UNPLANNED).
@@ -531,7 +545,8 @@ interface without ``ready`` is always accepted. The Verilog top level,
    * - active bank read (plan to cfg)
      - ``act_rd_en`` and address, data in the next cycle. Never stalled.
    * - window (plan to llrbuf)
-     - Cell, context, slot, first and last symbol. Valid/ready.
+     - Cell, context, slot, first and last symbol. Valid/ready. Ready is
+       low only while the context still has a window in ``kpd_llrbuf``.
    * - commit (plan to sched)
      - Cell, context, C count, special count. Valid/ready. Zero counts
        cancel.
@@ -541,7 +556,8 @@ interface without ``ready`` is always accepted. The Verilog top level,
    * - release (sched to plan)
      - Pulse with the freed context id ``cell x 8 + ctx``.
    * - cancel (sched to llrbuf)
-     - Pulse with cell and context.
+     - Pulse with cell and context, one cycle after the commit and one
+       cycle before the release. It reaches the beats a cycle later.
    * - progress (llrbuf to sched)
      - Pulse with cell, context, buffer bound, highest completed symbol and
        closed flag. The latest values stand.

@@ -5,7 +5,10 @@
 // windows, then the REG gearbox, then the row write. Progress events travel
 // down the same pipeline, so the scheduler hears of a symbol only after its
 // last row is in the RAM. A buffer is freed once its window is closed and the
-// gather has released it, or at once when its context is cancelled.
+// gather has released it, or at once when its context is cancelled. A cancel
+// reaches the beat classification only from the next cycle, so it never
+// holds a beat, and whatever a beat did to the cancelled window in the
+// cancel's own cycle is undone one cycle later.
 `include "kpd_defs.vh"
 
 module kpd_llrbuf (
@@ -97,47 +100,43 @@ module kpd_llrbuf (
   assign beat_re    = beat_tuser[`KPD_TU_RE];
   assign beat_nre   = beat_tuser[`KPD_TU_NRE];
 
-  // window queues
-  wire [ `KPD_CELLS-1:0] win_full;
-  wire [ `KPD_CELLS-1:0] win_pop;
-  wire [ `KPD_CELLS-1:0] head_valid;
-  wire [ `KPD_CELLS-1:0] head_cancelled;
-  wire [ `KPD_CELLS-1:0] in_head;
-  wire [ `KPD_CELLS-1:0] in_later;
-  wire [ `KPD_CELLS-1:0] in_silent;
-  wire [ `KPD_CTX_W-1:0] head_ctx       [0:`KPD_CELLS-1];
-  wire [`KPD_SLOT_W-1:0] head_slot      [0:`KPD_CELLS-1];
-  wire [ `KPD_SYM_W-1:0] head_first     [0:`KPD_CELLS-1];
-  wire [ `KPD_SYM_W-1:0] head_last      [0:`KPD_CELLS-1];
+  // published windows
+  wire [`KPD_CELLS-1:0] win_busy;
+  wire [`KPD_CELLS-1:0] win_pop;
+  wire [`KPD_CELLS-1:0] head_cancel;
+  wire [`KPD_CELLS-1:0] in_head;
+  wire [`KPD_CELLS-1:0] in_at_last;
+  wire [`KPD_CELLS-1:0] in_later;
+  wire [`KPD_CELLS-1:0] in_silent;
+  wire [ `KPD_CTX_W-1:0] head_ctx   [0:`KPD_CELLS-1];
+  wire [ `KPD_SYM_W-1:0] head_first [0:`KPD_CELLS-1];
 
-  assign s_win_ready = ~win_full[s_win_cell];
+  assign s_win_ready = ~win_busy[s_win_cell];
 
   genvar cell_index;
   generate
     for (cell_index = 0; cell_index < `KPD_CELLS; cell_index = cell_index + 1) begin : g_win
       kpd_llrbuf_window u_window (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .push          (s_win_valid & s_win_ready & (s_win_cell == cell_index)),
-          .push_ctx      (s_win_ctx),
-          .push_slot     (s_win_slot),
-          .push_first    (s_win_first_sym),
-          .push_last     (s_win_last_sym),
-          .full          (win_full[cell_index]),
-          .pop           (win_pop[cell_index]),
-          .cancel        (cancel_valid & (cancel_cell == cell_index)),
-          .cancel_ctx    (cancel_ctx),
-          .beat_slot     (beat_slot),
-          .beat_sym      (beat_sym),
-          .head_valid    (head_valid[cell_index]),
-          .head_cancelled(head_cancelled[cell_index]),
-          .head_ctx      (head_ctx[cell_index]),
-          .head_slot     (head_slot[cell_index]),
-          .head_first    (head_first[cell_index]),
-          .head_last     (head_last[cell_index]),
-          .beat_in_head  (in_head[cell_index]),
-          .beat_later    (in_later[cell_index]),
-          .beat_silent   (in_silent[cell_index])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .push        (s_win_valid & s_win_ready & (s_win_cell == cell_index)),
+          .push_ctx    (s_win_ctx),
+          .push_slot   (s_win_slot),
+          .push_first  (s_win_first_sym),
+          .push_last   (s_win_last_sym),
+          .busy        (win_busy[cell_index]),
+          .pop         (win_pop[cell_index]),
+          .cancel      (cancel_valid & (cancel_cell == cell_index)),
+          .cancel_ctx  (cancel_ctx),
+          .beat_slot   (beat_slot),
+          .beat_sym    (beat_sym),
+          .head_ctx    (head_ctx[cell_index]),
+          .head_first  (head_first[cell_index]),
+          .head_cancel (head_cancel[cell_index]),
+          .beat_in_head(in_head[cell_index]),
+          .beat_at_last(in_at_last[cell_index]),
+          .beat_later  (in_later[cell_index]),
+          .beat_silent (in_silent[cell_index])
       );
     end
   endgenerate
@@ -166,8 +165,6 @@ module kpd_llrbuf (
   end
 
   // classify
-  wire                  cur_head_valid;
-  wire                  cur_head_cancelled;
   wire                  cur_in_head;
   wire                  cur_later;
   wire                  cur_silent;
@@ -175,9 +172,7 @@ module kpd_llrbuf (
   wire [`KPD_BUF_W-1:0] cur_buf;
   wire [`KPD_SYM_W-1:0] cur_sym;
   wire [`KPD_SYM_W-1:0] cur_first;
-  wire [`KPD_SYM_W-1:0] cur_last;
   wire [`KPD_SYM_W-1:0] sym_offset;
-  wire                  ready_to_look;
   wire                  act_accept;
   wire                  act_close_early;
   wire                  act_drop;
@@ -188,27 +183,23 @@ module kpd_llrbuf (
   wire                  close_on_last;
   wire [`KPD_BUF_W-1:0] accept_buf;
 
-  assign cur_head_valid = head_valid[beat_cell];
-  assign cur_head_cancelled = head_cancelled[beat_cell];
   assign cur_in_head = in_head[beat_cell];
-  assign cur_later = in_later[beat_cell] | (cur_head_valid & ~cur_head_cancelled &
-      (head_slot[beat_cell] == beat_slot) & (beat_sym > head_last[beat_cell]));
+  assign cur_later = in_later[beat_cell];
   assign cur_silent = in_silent[beat_cell];
   assign cur_bound = head_bound_reg[beat_cell];
   assign cur_buf = head_buf_reg[beat_cell];
   assign cur_sym = head_sym_reg[beat_cell];
   assign cur_first = head_first[beat_cell];
-  assign cur_last = head_last[beat_cell];
 
-  // hold everything for the cycle of a cancel and while a cancelled head drains
-  assign ready_to_look = in_valid & ~cancel_valid & ~(cur_head_valid & cur_head_cancelled);
-
-  assign act_accept = ready_to_look & cur_in_head & (cur_bound | free_any);
-  assign act_close_early = ready_to_look & ~cur_in_head & cur_later;
+  // The windows are classified as they stood at the start of the cycle, so a
+  // cancel in this cycle does not yet count. Anything the beat does to the
+  // cancelled window is killed or freed by the delayed cancel below.
+  assign act_accept = in_valid & cur_in_head & (cur_bound | free_any);
+  assign act_close_early = in_valid & ~cur_in_head & cur_later;
   // A held beat is never dropped, not even silently. Slot numbers repeat every
   // frame, so a beat that matches a retired or cancelled slot may belong to
   // the slot being planned, and only its published windows can tell.
-  assign act_drop = ready_to_look & ~cur_in_head & ~cur_later & ~hold_cells[beat_cell];
+  assign act_drop = in_valid & ~cur_in_head & ~cur_later & ~hold_cells[beat_cell];
   assign act_unplanned = act_drop & ~cur_silent;
   assign in_ready = act_accept | act_drop;
 
@@ -216,7 +207,7 @@ module kpd_llrbuf (
   assign accept_buf = cur_bound ? cur_buf : free_buf;
   assign sym_done = act_accept & beat_last;
   assign new_sym = (beat_last & ((cur_sym == NO_SYM) | (beat_sym > cur_sym))) ? beat_sym : cur_sym;
-  assign close_on_last = sym_done & (beat_sym == cur_last);
+  assign close_on_last = sym_done & in_at_last[beat_cell];
 
   generate
     for (cell_index = 0; cell_index < `KPD_CELLS; cell_index = cell_index + 1) begin : g_head
@@ -226,9 +217,8 @@ module kpd_llrbuf (
 
       assign this_cell = (beat_cell == cell_index);
       assign this_close = this_cell & (close_on_last | act_close_early);
-      assign this_cancel = cancel_valid & (cancel_cell == cell_index) & head_valid[cell_index] &
-          (head_ctx[cell_index] == cancel_ctx);
-      assign win_pop[cell_index] = this_close | (head_valid[cell_index] & head_cancelled[cell_index]);
+      assign this_cancel = head_cancel[cell_index];
+      assign win_pop[cell_index] = this_close;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -246,6 +236,23 @@ module kpd_llrbuf (
       end
     end
   endgenerate
+
+  // cancel of the previous cycle, for what a beat did in the cancel's cycle
+  reg                   cancel_prev_valid_reg;
+  reg [`KPD_CELL_W-1:0] cancel_prev_cell_reg;
+  reg [ `KPD_CTX_W-1:0] cancel_prev_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_prev_valid_reg <= 1'b0;
+      cancel_prev_cell_reg  <= {`KPD_CELL_W{1'b0}};
+      cancel_prev_ctx_reg   <= {`KPD_CTX_W{1'b0}};
+    end else begin
+      cancel_prev_valid_reg <= cancel_valid;
+      cancel_prev_cell_reg  <= cancel_cell;
+      cancel_prev_ctx_reg   <= cancel_ctx;
+    end
+  end
 
   // beat placed at its RE position in a double-width REG
   reg  [WIDE_W-1:0] beat_masked;
@@ -294,8 +301,10 @@ module kpd_llrbuf (
     end
   end
 
+  // The payload follows every offered beat and is used only under the two
+  // valid flags, which keeps the late accept decision off the wide enables.
   always @(posedge clk) begin
-    if (act_accept | act_close_early) begin
+    if (in_valid) begin
       s2_ev_bound_reg <= act_accept | cur_bound;
       s2_ev_closed_reg <= act_close_early | close_on_last;
       s2_ev_sym_reg <= act_accept ? new_sym : cur_sym;
@@ -314,9 +323,11 @@ module kpd_llrbuf (
     end
   end
 
-  assign s2_kill = cancel_valid & (cancel_cell == s2_cell_reg) & (cancel_ctx == s2_ctx_reg);
+  assign s2_kill = (cancel_valid & (cancel_cell == s2_cell_reg) & (cancel_ctx == s2_ctx_reg)) |
+      (cancel_prev_valid_reg & (cancel_prev_cell_reg == s2_cell_reg) &
+       (cancel_prev_ctx_reg == s2_ctx_reg));
   assign s2_beat = s2_valid_reg & ~s2_kill;
-  assign s2_ev   = s2_ev_reg & ~s2_kill;
+  assign s2_ev = s2_ev_reg & ~s2_kill;
 
   wire                       gear_wr_valid;
   wire [`KPD_ROW_ADDR_W-1:0] gear_wr_row;
@@ -409,8 +420,10 @@ module kpd_llrbuf (
       assign bind_this = binding & (free_buf == bank);
       assign close_this = s3_ev & s3_ev_closed_reg & s3_ev_bound_reg & (s3_buf_reg == bank);
       assign rel_this = rel_valid & (rel_buf == bank);
-      assign cancel_this = cancel_valid & buf_alloc_reg[bank] &
-          (buf_cell_reg[bank] == cancel_cell) & (buf_ctx_reg[bank] == cancel_ctx);
+      assign cancel_this = buf_alloc_reg[bank] &
+          ((cancel_valid & (buf_cell_reg[bank] == cancel_cell) & (buf_ctx_reg[bank] == cancel_ctx)) |
+           (cancel_prev_valid_reg & (buf_cell_reg[bank] == cancel_prev_cell_reg) &
+            (buf_ctx_reg[bank] == cancel_prev_ctx_reg)));
       assign free_this = cancel_this | (buf_alloc_reg[bank] &
           (buf_closed_reg[bank] | close_this) & (buf_rel_reg[bank] | rel_this));
 

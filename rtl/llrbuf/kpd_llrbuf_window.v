@@ -1,10 +1,11 @@
 // Published windows of one cell and the beat classification against them
 //
-// The windows sit in an eight-entry circular queue in publish order, and the
-// head entry is the open window. A cancelled entry stays in place, marked, so
-// the head logic can pop it without a search. The cell also remembers the
-// symbols of its cancelled windows and its last two retired slots, which lets
-// late beats for them be dropped without an error.
+// Every context of the cell has its own entry, so a publish never waits for
+// another window and a cancel simply clears its entry. An age matrix keeps
+// the publish order, and the head, the open window, is the oldest valid
+// entry. The cell also remembers the symbols of its cancelled windows and its
+// last two retired slots, which lets late beats for them be dropped without
+// an error.
 `include "kpd_defs.vh"
 
 module kpd_llrbuf_window (
@@ -15,35 +16,30 @@ module kpd_llrbuf_window (
     input  wire [`KPD_SLOT_W-1:0] push_slot,
     input  wire [ `KPD_SYM_W-1:0] push_first,
     input  wire [ `KPD_SYM_W-1:0] push_last,
-    output wire                   full,
+    output wire                   busy,
     input  wire                   pop,
     input  wire                   cancel,
     input  wire [ `KPD_CTX_W-1:0] cancel_ctx,
     input  wire [`KPD_SLOT_W-1:0] beat_slot,
     input  wire [ `KPD_SYM_W-1:0] beat_sym,
-    output wire                   head_valid,
-    output wire                   head_cancelled,
-    output wire [ `KPD_CTX_W-1:0] head_ctx,
-    output wire [`KPD_SLOT_W-1:0] head_slot,
-    output wire [ `KPD_SYM_W-1:0] head_first,
-    output wire [ `KPD_SYM_W-1:0] head_last,
+    output reg  [ `KPD_CTX_W-1:0] head_ctx,
+    output reg  [ `KPD_SYM_W-1:0] head_first,
+    output wire                   head_cancel,
     output wire                   beat_in_head,
+    output wire                   beat_at_last,
     output wire                   beat_later,
     output wire                   beat_silent
 );
 
-  localparam ENTRIES = 8;
-  localparam PTR_W = 3;
+  localparam ENTRIES = `KPD_CTX_PER_CELL;
   localparam SYMS = 14;
 
   reg     [    ENTRIES-1:0] valid_reg;
-  reg     [    ENTRIES-1:0] cancelled_reg;
-  reg     [ `KPD_CTX_W-1:0] ctx_reg          [0:ENTRIES-1];
   reg     [`KPD_SLOT_W-1:0] slot_reg         [0:ENTRIES-1];
   reg     [ `KPD_SYM_W-1:0] first_reg        [0:ENTRIES-1];
   reg     [ `KPD_SYM_W-1:0] last_reg         [0:ENTRIES-1];
-  reg     [      PTR_W-1:0] rd_ptr_reg;
-  reg     [      PTR_W-1:0] wr_ptr_reg;
+  // older_reg[i] has bit j set when entry j was published before entry i
+  reg     [    ENTRIES-1:0] older_reg        [0:ENTRIES-1];
 
   // cancelled symbols of one slot
   reg                       record_valid_reg;
@@ -56,12 +52,16 @@ module kpd_llrbuf_window (
   reg                       older_valid_reg;
   reg     [`KPD_SLOT_W-1:0] older_slot_reg;
 
-  wire    [    ENTRIES-1:0] entry_covers;
-  wire    [    ENTRIES-1:0] entry_cancel_hit;
+  wire                      head_valid;
   wire    [    ENTRIES-1:0] head_onehot;
-  reg     [`KPD_SLOT_W-1:0] cancel_slot;
-  reg     [ `KPD_SYM_W-1:0] cancel_first;
-  reg     [ `KPD_SYM_W-1:0] cancel_last;
+  wire    [    ENTRIES-1:0] entry_covers;
+  wire    [    ENTRIES-1:0] entry_past;
+  wire    [    ENTRIES-1:0] entry_at_last;
+  wire    [    ENTRIES-1:0] cancel_hit;
+  reg     [`KPD_SLOT_W-1:0] head_slot;
+  wire    [`KPD_SLOT_W-1:0] cancel_slot;
+  wire    [ `KPD_SYM_W-1:0] cancel_first;
+  wire    [ `KPD_SYM_W-1:0] cancel_last;
   reg     [       SYMS-1:0] cancel_mask;
   wire                      cancel_any;
   wire                      record_hit;
@@ -69,32 +69,43 @@ module kpd_llrbuf_window (
   wire    [       SYMS-1:0] beat_sym_bit;
   integer                   index;
 
-  assign full           = valid_reg[wr_ptr_reg];
-  assign head_valid     = valid_reg[rd_ptr_reg];
-  assign head_cancelled = cancelled_reg[rd_ptr_reg];
-  assign head_ctx       = ctx_reg[rd_ptr_reg];
-  assign head_slot      = slot_reg[rd_ptr_reg];
-  assign head_first     = first_reg[rd_ptr_reg];
-  assign head_last      = last_reg[rd_ptr_reg];
+  assign busy = valid_reg[push_ctx];
+  assign head_valid = |valid_reg;
 
-  // entry compares
+  // entry compares and the oldest valid entry
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
-      assign entry_covers[entry] = valid_reg[entry] & ~cancelled_reg[entry] &
-          (slot_reg[entry] == beat_slot) & (beat_sym >= first_reg[entry]) &
-          (beat_sym <= last_reg[entry]);
-      assign entry_cancel_hit[entry] = cancel & valid_reg[entry] & (ctx_reg[entry] == cancel_ctx);
-      assign head_onehot[entry] = (rd_ptr_reg == entry);
+      assign head_onehot[entry] = valid_reg[entry] & ~|(valid_reg & older_reg[entry]);
+      assign entry_covers[entry] = valid_reg[entry] & (slot_reg[entry] == beat_slot) &
+          (beat_sym >= first_reg[entry]) & (beat_sym <= last_reg[entry]);
+      assign entry_past[entry] = (slot_reg[entry] == beat_slot) & (beat_sym > last_reg[entry]);
+      assign entry_at_last[entry] = (beat_sym == last_reg[entry]);
+      assign cancel_hit[entry] = cancel & valid_reg[entry] & (cancel_ctx == entry);
     end
   endgenerate
 
+  // head fields
+  always @(*) begin
+    head_ctx   = {`KPD_CTX_W{1'b0}};
+    head_slot  = {`KPD_SLOT_W{1'b0}};
+    head_first = {`KPD_SYM_W{1'b0}};
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      head_ctx   = head_ctx | ({`KPD_CTX_W{head_onehot[index]}} & index[`KPD_CTX_W-1:0]);
+      head_slot  = head_slot | ({`KPD_SLOT_W{head_onehot[index]}} & slot_reg[index]);
+      head_first = head_first | ({`KPD_SYM_W{head_onehot[index]}} & first_reg[index]);
+    end
+  end
+
+  // beat against the head and the later windows
+  assign head_cancel = |(cancel_hit & head_onehot);
   assign beat_in_head = |(entry_covers & head_onehot);
-  assign beat_later = |(entry_covers & ~head_onehot);
+  assign beat_at_last = |(entry_at_last & head_onehot);
+  assign beat_later = |(entry_covers & ~head_onehot) | |(entry_past & head_onehot);
 
   // silent drops
   assign beat_sym_bit = {{(SYMS - 1) {1'b0}}, 1'b1} << beat_sym;
-  assign record_hit   = record_valid_reg & (record_slot_reg == beat_slot) &
+  assign record_hit = record_valid_reg & (record_slot_reg == beat_slot) &
       |(record_mask_reg & beat_sym_bit);
   assign older_hit = (older_valid_reg & (older_slot_reg == beat_slot) &
                       ~(head_valid & (head_slot == beat_slot))) |
@@ -103,53 +114,53 @@ module kpd_llrbuf_window (
   assign beat_silent = record_hit | older_hit;
 
   // cancelled entry fields
-  assign cancel_any = |entry_cancel_hit;
+  assign cancel_any = |cancel_hit;
+  assign cancel_slot = slot_reg[cancel_ctx];
+  assign cancel_first = first_reg[cancel_ctx];
+  assign cancel_last = last_reg[cancel_ctx];
   always @(*) begin
-    cancel_slot  = {`KPD_SLOT_W{1'b0}};
-    cancel_first = {`KPD_SYM_W{1'b0}};
-    cancel_last  = {`KPD_SYM_W{1'b0}};
-    for (index = 0; index < ENTRIES; index = index + 1) begin
-      if (entry_cancel_hit[index]) begin
-        cancel_slot  = slot_reg[index];
-        cancel_first = first_reg[index];
-        cancel_last  = last_reg[index];
-      end
-    end
     for (index = 0; index < SYMS; index = index + 1) begin
       cancel_mask[index] = (index[`KPD_SYM_W-1:0] >= cancel_first) &
           (index[`KPD_SYM_W-1:0] <= cancel_last);
     end
   end
 
-  // queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg     <= {ENTRIES{1'b0}};
-      cancelled_reg <= {ENTRIES{1'b0}};
-      rd_ptr_reg    <= {PTR_W{1'b0}};
-      wr_ptr_reg    <= {PTR_W{1'b0}};
-    end else begin
-      cancelled_reg <= cancelled_reg | entry_cancel_hit;
-      if (pop) begin
-        valid_reg[rd_ptr_reg] <= 1'b0;
-        rd_ptr_reg            <= rd_ptr_reg + 1'b1;
-      end
-      if (push) begin
-        valid_reg[wr_ptr_reg]     <= 1'b1;
-        cancelled_reg[wr_ptr_reg] <= 1'b0;
-        wr_ptr_reg                <= wr_ptr_reg + 1'b1;
-      end
-    end
-  end
+  // entries
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_state
+      wire push_this;
+      wire pop_this;
 
-  always @(posedge clk) begin
-    if (push) begin
-      ctx_reg[wr_ptr_reg]   <= push_ctx;
-      slot_reg[wr_ptr_reg]  <= push_slot;
-      first_reg[wr_ptr_reg] <= push_first;
-      last_reg[wr_ptr_reg]  <= push_last;
+      assign push_this = push & (push_ctx == entry);
+      assign pop_this  = pop & head_onehot[entry];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[entry] <= 1'b0;
+          older_reg[entry] <= {ENTRIES{1'b0}};
+        end else begin
+          if (push_this) begin
+            valid_reg[entry] <= 1'b1;
+          end else if (cancel_hit[entry] | pop_this) begin
+            valid_reg[entry] <= 1'b0;
+          end
+          if (push_this) begin
+            older_reg[entry] <= ~({{(ENTRIES - 1) {1'b0}}, 1'b1} << entry);
+          end else if (push) begin
+            older_reg[entry][push_ctx] <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push_this) begin
+          slot_reg[entry]  <= push_slot;
+          first_reg[entry] <= push_first;
+          last_reg[entry]  <= push_last;
+        end
+      end
     end
-  end
+  endgenerate
 
   // cancel record
   always @(posedge clk) begin
