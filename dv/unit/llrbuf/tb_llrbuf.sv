@@ -123,6 +123,7 @@ module tb_llrbuf;
   int    ev_count     [32];
   bit    no_more_ev   [32];
   int    stall_run, stall_max;
+  int    win_wait_max;
   bit    watchdog_on;
   int    watchdog_limit;
 
@@ -435,6 +436,7 @@ module tb_llrbuf;
     end
     stall_run = 0;
     stall_max = 0;
+    win_wait_max = 0;
     watchdog_on = 1;
     watchdog_limit = 2;
     fails_in_test = 0;
@@ -443,6 +445,7 @@ module tb_llrbuf;
   task automatic publish(input int cell_no, input int ctx, input int slot, input int first,
                          input int last);
     win_t w;
+    int   wait_cycles;
     w.ctx = ctx;
     w.slot = slot;
     w.first = first;
@@ -455,7 +458,22 @@ module tb_llrbuf;
     win_first = first;
     win_last = last;
     @(posedge clk);
-    while (!win_ready) @(posedge clk);
+    wait_cycles = 0;
+    while (!win_ready) begin
+      wait_cycles++;
+      // a refused window is withdrawn under reset, so the handshake rule still holds
+      if (wait_cycles > 200) begin
+        fail($sformatf("window of cell %0d ctx %0d not accepted in 200 cycles", cell_no, ctx));
+        @(negedge clk);
+        rst_n = 1'b0;
+        win_valid = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        break;
+      end
+      @(posedge clk);
+    end
+    if (wait_cycles > win_wait_max) win_wait_max = wait_cycles;
     @(negedge clk);
     win_valid = 1'b0;
     model_publish(cell_no, w);
@@ -948,6 +966,171 @@ module tb_llrbuf;
     finish_test("cancel_partial_other");
   endtask
 
+  // one context published and cancelled slot after slot behind an open head
+  task automatic test_cancel_queue_reuse();
+    beat_t q[$];
+    do_reset();
+    watchdog_limit = 0;
+    publish(0, 0, 120, 0, 0);
+    for (int i = 0; i < 12; i++) begin
+      publish(0, 1, 121 + i, 0, 1);
+      cancel(0, 1);
+    end
+    publish(0, 2, 133, 0, 1);
+    if (win_wait_max != 0) fail($sformatf("a publish waited %0d cycles", win_wait_max));
+    make_symbol(q, 0, 120, 0, 20, 8);
+    make_symbol(q, 0, 133, 0, 20, 8);
+    make_symbol(q, 0, 133, 1, 20, 8);
+    send(q, 0);
+    drain();
+    if (!(ev_seen[0*8+2] && ev_closed[0*8+2])) fail("window published after the cancels did not close");
+    check_windows(2);
+    finish_test("cancel_queue_reuse");
+  endtask
+
+  // the head cancelled before its input, windows behind it before and after theirs
+  task automatic test_cancel_behind_head();
+    beat_t a[$], b[$];
+    do_reset();
+    watchdog_limit = 0;
+    publish(1, 0, 140, 0, 1);
+    publish(1, 1, 140, 2, 2);
+    publish(1, 2, 140, 3, 4);
+    publish(1, 3, 140, 5, 5);
+    cancel(1, 0);
+    cancel(1, 1);
+    for (int sym = 0; sym <= 4; sym++) make_symbol(a, 1, 140, sym, 15, 8);
+    make_symbol(b, 1, 140, 5, 15, 8);
+    fork
+      send(a, 0);
+      begin
+        repeat (20) @(negedge clk);
+        cancel(1, 3);
+      end
+    join
+    send(b, 0);
+    drain();
+    if (!(ev_seen[1*8+2] && ev_closed[1*8+2])) fail("window behind the cancelled ones did not close");
+    check_windows(2);
+
+    // after its input: the buffer of the closed window is freed without a release
+    cancel(1, 2);
+    for (int cell_no = 0; cell_no < 4; cell_no++) publish(cell_no, 4, 141, 0, 0);
+    a.delete();
+    for (int cell_no = 0; cell_no < 4; cell_no++) make_symbol(a, cell_no, 141, 0, 10, 8);
+    send(a, 0);
+    drain();
+    for (int cell_no = 0; cell_no < 4; cell_no++)
+      if (!ev_bound[cell_no*8+4]) fail($sformatf("cell %0d found no free buffer", cell_no));
+    check_windows(1);
+    finish_test("cancel_behind_head");
+  endtask
+
+  // Two windows of one slot are cancelled in consecutive cycles, as two
+  // commits give them, while the head takes beats at full rate.
+  task automatic test_two_windows_cancelled();
+    beat_t a[$], b[$];
+    bit    streaming;
+    do_reset();
+    watchdog_limit = 0;
+    publish(0, 2, 160, 0, 1);
+    publish(0, 3, 160, 2, 2);
+    publish(0, 4, 160, 3, 4);
+    make_symbol(a, 0, 160, 0, 40, 8);
+    for (int sym = 1; sym <= 4; sym++) make_symbol(b, 0, 160, sym, 20, 8);
+    fork
+      send({a, b}, 0);
+      begin
+        repeat (10) @(negedge clk);
+        streaming = tvalid;
+        cancel_valid = 1'b1;
+        cancel_cell = 0;
+        cancel_ctx = 2;
+        @(negedge clk);
+        streaming &= tvalid;
+        no_more_ev[0*8+2] = 1;
+        model_cancel(0, 2);
+        cancel_ctx = 3;
+        @(negedge clk);
+        cancel_valid = 1'b0;
+        no_more_ev[0*8+3] = 1;
+        model_cancel(0, 3);
+      end
+    join
+    drain();
+    if (!streaming) fail("the cancels did not meet a stream of beats");
+    if (ev_count[0*8+3] != 0) fail("progress from the cancelled window behind the head");
+    if (!(ev_seen[0*8+4] && ev_closed[0*8+4])) fail("the third window did not close");
+    check_windows(2);
+    finish_test("two_windows_cancelled");
+  endtask
+
+  // A cancel meets the first beat of its window at the classify stage and a
+  // publish of another window of the cell in the same cycle.
+  task automatic test_cancel_meets_beat();
+    beat_t q[$], rest[$], next[$];
+    win_t  w;
+    bit    met;
+    do_reset();
+    watchdog_limit = 0;
+    publish(3, 4, 150, 0, 0);
+    make_symbol(q, 3, 150, 0, 6, 8);
+    make_symbol(next, 3, 150, 1, 10, 8);
+    rest = q[1:$];
+
+    // the beat enters the empty input queue one cycle ahead of the cancel
+    @(negedge clk);
+    tvalid = 1'b1;
+    tdata = q[0].data;
+    tuser = {q[0].nre, q[0].re, q[0].prb, q[0].sym, q[0].slot, q[0].cell_no};
+    tlast = q[0].last;
+    @(posedge clk);
+    if (!tready) fail("the first beat was not taken at once");
+    model_queue.push_back(q[0]);
+    @(negedge clk);
+    tvalid = 1'b0;
+    cancel_valid = 1'b1;
+    cancel_cell = 3;
+    cancel_ctx = 4;
+    win_valid = 1'b1;
+    win_cell = 3;
+    win_ctx = 5;
+    win_slot = 150;
+    win_first = 1;
+    win_last = 1;
+    #0.5;
+    met = u_dut.binding && (u_dut.beat_cell == 3);
+    if (!met) fail("the first beat did not reach the classify stage in the cycle of the cancel");
+    if (!win_ready) fail("the publish in the cycle of the cancel was refused");
+    @(negedge clk);
+    cancel_valid = 1'b0;
+    win_valid = 1'b0;
+    no_more_ev[3*8+4] = 1;
+    model_cancel(3, 4);
+    w.ctx = 5;
+    w.slot = 150;
+    w.first = 1;
+    w.last = 1;
+    model_publish(3, w);
+    no_more_ev[3*8+5] = 0;
+    ev_seen[3*8+5] = 0;
+    send({rest, next}, 0);
+    drain();
+    if (ev_count[3*8+4] != 0) fail("progress from the window cancelled at its first beat");
+    if (!(ev_seen[3*8+5] && ev_closed[3*8+5])) fail("the window published with the cancel did not close");
+
+    // the buffer bound by that beat is free again, so three more cells find one at once
+    for (int cell_no = 0; cell_no < 3; cell_no++) publish(cell_no, 0, 151, 0, 0);
+    q.delete();
+    for (int cell_no = 0; cell_no < 3; cell_no++) make_symbol(q, cell_no, 151, 0, 10, 8);
+    send(q, 0);
+    drain();
+    for (int cell_no = 0; cell_no < 3; cell_no++)
+      if (!ev_bound[cell_no*8]) fail($sformatf("cell %0d found no free buffer", cell_no));
+    check_windows(2);
+    finish_test("cancel_meets_beat");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -968,6 +1151,10 @@ module tb_llrbuf;
     test_four_cells_aligned();
     test_cancel_partial_own();
     test_cancel_partial_other();
+    test_cancel_queue_reuse();
+    test_cancel_behind_head();
+    test_two_windows_cancelled();
+    test_cancel_meets_beat();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "llrbuf unit tests failed");
     $finish;

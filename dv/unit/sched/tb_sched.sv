@@ -206,6 +206,10 @@ module tb_sched;
   int        issued_ids[$];
   int        releases   [32];
   int        cancels    [32];
+  longint    commit_at  [32];
+  longint    cancel_at  [32];
+  longint    release_at [32];
+  longint    cycle_now;
   int        due_wait   [32];
   bit        late       [32];
 
@@ -213,6 +217,7 @@ module tb_sched;
   localparam int RELEASE_LATENCY = 2;
 
   always @(posedge clk) begin
+    cycle_now++;
     if (rst_n) begin
       if (job_valid && job_ready) begin
         got_jobs++;
@@ -240,6 +245,7 @@ module tb_sched;
       end
       if (release_valid) begin
         releases[release_id]++;
+        release_at[release_id] = cycle_now;
         due_wait[release_id] = 0;
         if (!m_committed[release_id]) fail($sformatf("release of uncommitted context %0d", release_id));
         else if (m_c[release_id] + m_s[release_id] != 0 &&
@@ -247,7 +253,11 @@ module tb_sched;
           fail($sformatf("early release of context %0d", release_id));
         m_committed[release_id] = 0;
       end
-      if (cancel_valid) cancels[cancel_cell*8+cancel_ctx]++;
+      if (commit_valid && commit_ready) commit_at[commit_cell*8+commit_ctx] = cycle_now;
+      if (cancel_valid) begin
+        cancels[cancel_cell*8+cancel_ctx]++;
+        cancel_at[cancel_cell*8+cancel_ctx] = cycle_now;
+      end
       if (job_valid && crcq_full && !$past(job_valid)) fail("job offered while the CRC queue is full");
     end
   end
@@ -334,6 +344,10 @@ module tb_sched;
     while (!commit_ready) @(posedge clk);
     @(negedge clk);
     commit_valid = 1'b0;
+    note_commit(id, c, s);
+  endtask
+
+  function automatic void note_commit(input int id, input int c, input int s);
     m_committed[id] = 1;
     m_c[id] = c;
     m_s[id] = s;
@@ -341,7 +355,7 @@ module tb_sched;
     m_verdicts[id] = 0;
     m_commits[id]++;
     m_order.push_back(id);
-  endtask
+  endfunction
 
   task automatic progress(input int id, input int buffer, input int sym, input bit closed);
     @(negedge clk);
@@ -538,6 +552,38 @@ module tb_sched;
     finish_test("zero_cancel");
   endtask
 
+  // Two windows of one slot of one cell commit with no decodes in consecutive
+  // cycles. Each cancel comes one cycle after its commit and one cycle before
+  // its release, which the LLR buffers rely on to empty the window entry first.
+  task automatic test_two_zero_commits();
+    do_reset();
+    @(negedge clk);
+    commit_valid = 1'b1;
+    commit_cell = 2;
+    commit_ctx = 3;
+    commit_c = 0;
+    commit_s = 0;
+    @(negedge clk);
+    note_commit(2 * 8 + 3, 0, 0);
+    commit_ctx = 4;
+    @(negedge clk);
+    note_commit(2 * 8 + 4, 0, 0);
+    commit_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    for (int i = 0; i < 2; i++) begin
+      int id;
+      id = 2 * 8 + 3 + i;
+      if (cancels[id] != 1 || releases[id] != 1)
+        fail($sformatf("context %0d cancelled %0d and released %0d times", id, cancels[id], releases[id]));
+      else if (cancel_at[id] != commit_at[id] + 1)
+        fail($sformatf("context %0d cancelled %0d cycles after its commit", id, cancel_at[id] - commit_at[id]));
+      else if (release_at[id] <= cancel_at[id])
+        fail($sformatf("context %0d released %0d cycles after its cancel", id, release_at[id] - cancel_at[id]));
+    end
+    settle("after two cancels");
+    finish_test("two_zero_commits");
+  endtask
+
   // a slow CRC queue fills up and the scheduler must wait
   task automatic test_crcq_backpressure();
     do_reset();
@@ -605,6 +651,7 @@ module tb_sched;
     test_ready_by_symbol();
     test_verdict_release();
     test_zero_cancel();
+    test_two_zero_commits();
     test_crcq_backpressure();
     test_write_priority();
     test_random_mix();
