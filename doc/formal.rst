@@ -15,7 +15,10 @@ simulator.
 
 ``make formal`` runs the proofs and then every planted fault, and
 ``make formal-sim`` runs the concurrent form in the simulator. Both print one
-``PASS`` or ``FAIL`` line per check and end with a count. An undecided proof,
+``PASS`` or ``FAIL`` line per check and end with a count. To run one harness,
+call ``dv/formal/run_formal.py --build <folder> --unit llrbuf`` (or ``fifo``,
+``scl``, ``sched``), which takes that harness's proofs and the faults named
+after it, and add ``--only proofs`` or ``--only faults`` for one half. An undecided proof,
 a time-out or a property that is missing from the proof model is a failure.
 Everything is built in ``build/formal``.
 
@@ -240,8 +243,14 @@ It constrains the planner, the scheduler and the gather:
   has released,
 * the gather releases only a buffer that progress has reported as bound, once
   a binding, and never a buffer of a cancelled context,
-* a context is retired (released by the scheduler) only once it is closed or
-  cancelled and holds no buffer, and only then can it be published again.
+* a context is retired (released by the scheduler) once it is cancelled, or
+  once it is closed and holds no buffer, never in the cycle of its own
+  cancel, and only then can it be published again.
+
+A cancelled context may be retired while it still holds a buffer, as the
+scheduler does one cycle after the cancel. That is the buffer a beat bound in
+the cycle of the cancel, which ``kpd_llrbuf`` frees one cycle after the
+cancel.
 
 ``hold_cells`` is free.
 
@@ -262,7 +271,8 @@ It constrains the planner, the scheduler and the gather:
      - unbounded (abc pdr)
    * - ``a_free_cause``
      - A buffer is freed only after its closed event and its release have
-       both arrived, or when its context is cancelled.
+       both arrived, or when its context is cancelled in this or the
+       previous cycle.
      - unbounded (abc pdr)
    * - ``a_write_bound``
      - A row write goes only to a buffer that is bound to the context of the
@@ -272,16 +282,33 @@ It constrains the planner, the scheduler and the gather:
      - A buffer is free in the cycle after both its closed event and its
        release have arrived.
      - unbounded (abc pdr)
+   * - ``a_publish_ready``
+     - Every publish that the planner may make (a context that is not live)
+       is accepted in its own cycle, however many windows were cancelled
+       before it.
+     - unbounded (abc pdr)
+   * - ``a_queue_live``
+     - Every window entry of cells 0 and 1 belongs to a live context that is
+       neither cancelled nor closed, and no other entry is valid. A cancelled
+       window is therefore never the head, from the cycle after its cancel.
+     - unbounded (abc pdr)
+   * - ``a_input_flows``
+     - The beat at the head of the input queue is taken, or closes a window
+       early, in every cycle unless its cell is on hold or all four buffers
+       are bound. A cancel never holds it.
+     - unbounded (abc pdr)
    * - ``h_tracked``
      - Helper: allocation, closed and released flags and the owner of every
        buffer equal the harness record.
      - unbounded (abc pdr)
 
-All six are proved together in 15 to 35 s. In a run without the helper,
+All nine are proved together in about 135 s. In a run without the helper,
 ``a_free_prompt`` was still undecided when the five-minute limit stopped it.
 The harness reads the binding strobe, ``free_buf``, the head registers, the
-buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``
-and the write port of ``u_bank`` by hierarchical reference.
+buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``,
+the write port of ``u_bank``, the input queue handshake, ``act_close_early``
+and the ``valid_reg`` of every ``g_win`` window block by hierarchical
+reference.
 
 Planted faults
 --------------
@@ -393,6 +420,17 @@ stop on the same assertion.
    * - ``llrbuf_release_lost``
      - A release that comes before the closed event is forgotten.
      - ``a_free_prompt``
+   * - ``llrbuf_publish_any``
+     - A publish waits while any window of the cell is queued (in
+       ``kpd_llrbuf_window.v``).
+     - ``a_publish_ready``
+   * - ``llrbuf_cancel_kept``
+     - A cancel leaves its window in the queue (in
+       ``kpd_llrbuf_window.v``).
+     - ``a_queue_live``
+   * - ``llrbuf_cancel_holds``
+     - No beat is taken into a window in the cycle of a cancel.
+     - ``a_input_flows``
 
 Results
 -------
@@ -416,22 +454,23 @@ Results
    * - Scheduler, ten properties, unbounded
      - proved
      - 63 s
-   * - LLR buffers, six properties, unbounded
+   * - LLR buffers, nine properties, unbounded
      - proved
-     - 15 to 35 s
-   * - 30 planted faults, BMC
+     - 135 s
+   * - 33 planted faults, BMC
      - all caught by their property
-     - 1 to 7 s each, 22 s for ``sched_busy_both``
+     - 1 to 7 s each, 22 s for ``sched_busy_both``, 8 to 22 s for the
+       nine LLR buffer faults
    * - Simulator, four harnesses, 20,000 or 30,000 cycles
      - no assertion failed
      - under 1 s each
-   * - Simulator, 30 planted faults
+   * - Simulator, 33 planted faults
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` takes about 7 minutes on this machine, most of it in
+A whole ``make formal`` takes about 9 minutes on this machine, most of it in
 the bounded dispatcher run. The scheduler and LLR buffer proofs and their
-faults add about 3 minutes of it.
+faults add about 5 minutes of it.
 
 Not covered
 -----------

@@ -113,6 +113,25 @@ module kpd_llrbuf_props (
   wire [2:0]            head_ctx_0 = {1'b0, u_llrbuf.head_ctx[0][1:0]};
   wire [2:0]            head_ctx_1 = {1'b1, u_llrbuf.head_ctx[1][1:0]};
 
+  // input queue head and published windows of cells 0 and 1
+  wire            beat_waits = u_llrbuf.in_valid & ~u_llrbuf.in_ready;
+  wire            beat_closes = u_llrbuf.act_close_early;
+  wire            beat_held = u_llrbuf.hold_cells[u_llrbuf.beat_cell];
+  wire [     7:0] queued = {u_llrbuf.g_win[1].u_window.valid_reg[3:0],
+                            u_llrbuf.g_win[0].u_window.valid_reg[3:0]};
+  wire [     7:0] queued_spare = {u_llrbuf.g_win[1].u_window.valid_reg[7:4],
+                                  u_llrbuf.g_win[0].u_window.valid_reg[7:4]};
+  wire [     3:0] queued_other = {|u_llrbuf.g_win[3].u_window.valid_reg,
+                                  |u_llrbuf.g_win[2].u_window.valid_reg, 2'b00};
+
+  // cancel of the previous cycle
+  reg             cancel_prev_valid;
+  reg  [     2:0] cancel_prev_id;
+  always @(posedge clk) begin
+    cancel_prev_valid <= rst_n & cancel_valid;
+    cancel_prev_id <= cancel_id;
+  end
+
   // buffer life as the harness sees it
   reg  [BUFS-1:0] held;
   reg  [BUFS-1:0] reported;
@@ -122,6 +141,7 @@ module kpd_llrbuf_props (
   wire [BUFS-1:0] close_now;
   wire [BUFS-1:0] release_now;
   wire [BUFS-1:0] cancel_now;
+  wire [BUFS-1:0] cancel_late;
   wire [BUFS-1:0] owned_by_cancel;
   wire [BUFS-1:0] cause_ok;
   wire [BUFS-1:0] free_late;
@@ -133,7 +153,10 @@ module kpd_llrbuf_props (
       assign release_now[buffer] = rel_valid & (rel_buf == buffer);
       assign owned_by_cancel[buffer] = held[buffer] & (owner[buffer] == cancel_id);
       assign cancel_now[buffer] = cancel_valid & owned_by_cancel[buffer];
-      assign cause_ok[buffer] = cancel_now[buffer] |
+      // a buffer bound in the cycle of its context's cancel is freed one cycle later
+      assign cancel_late[buffer] = cancel_prev_valid & held[buffer] &
+          (owner[buffer] == cancel_prev_id);
+      assign cause_ok[buffer] = cancel_now[buffer] | cancel_late[buffer] |
           ((closed_seen[buffer] | close_now[buffer]) & (released_seen[buffer] | release_now[buffer]));
       assign free_late[buffer] = held[buffer] & closed_seen[buffer] & released_seen[buffer];
 
@@ -204,6 +227,9 @@ module kpd_llrbuf_props (
   wire write_owned = held[write_buf] & (owner[write_buf] == write_ctx);
   wire head_0_owned = held[head_buf_0] & (owner[head_buf_0] == head_ctx_0);
   wire head_1_owned = held[head_buf_1] & (owner[head_buf_1] == head_ctx_1);
+  wire queue_clean = ((queued & ~(live & ~ctx_cancelled & ~ctx_closed)) == 8'd0) &&
+      (queued_spare == 8'd0) && (queued_other == 4'd0);
+  wire beat_free = ~beat_held & (held != 4'hf);
 
   // buffer state that the helper invariant ties to the harness
   wire [BUFS-1:0] rtl_alloc = u_llrbuf.buf_alloc_reg;
@@ -235,10 +261,12 @@ module kpd_llrbuf_props (
       !(rst_n && cancel_valid) || (live[cancel_id] && !ctx_cancelled[cancel_id] && !ctx_released[cancel_id]));
   assume property (@(posedge clk) !(rst_n && rel_valid) || rel_allowed);
   assume property (@(posedge clk)
-      !(rst_n && retire_valid) || (live[retire_pick] && !ctx_holds[retire_pick] &&
-      (ctx_closed[retire_pick] || ctx_cancelled[retire_pick])));
+      !(rst_n && retire_valid) || (live[retire_pick] &&
+      ((ctx_closed[retire_pick] && !ctx_holds[retire_pick]) || ctx_cancelled[retire_pick])));
   assume property (@(posedge clk)
       !(rst_n && retire_valid && s_win_valid) || retire_pick != win_id);
+  assume property (@(posedge clk)
+      !(rst_n && retire_valid && cancel_valid) || retire_pick != cancel_id);
 
   a_bind_clean : assert property (@(posedge clk) !(rst_n && binding) || bind_clean);
   a_bind_single : assert property (@(posedge clk)
@@ -246,6 +274,10 @@ module kpd_llrbuf_props (
   a_free_cause : assert property (@(posedge clk) !rst_n || (freeing & ~cause_ok) == 4'd0);
   a_write_bound : assert property (@(posedge clk) !(rst_n && row_write) || write_owned);
   a_free_prompt : assert property (@(posedge clk) !rst_n || free_late == 4'd0);
+  a_publish_ready : assert property (@(posedge clk) !(rst_n && s_win_valid) || s_win_ready);
+  a_queue_live : assert property (@(posedge clk) !rst_n || queue_clean);
+  a_input_flows : assert property (@(posedge clk)
+      !(rst_n && beat_waits && beat_free) || beat_closes);
   h_tracked : assert property (@(posedge clk) !rst_n || tracked == 4'hf);
 `else
   m_window_new : assume property (@(posedge clk) disable iff (!rst_n)
@@ -254,10 +286,12 @@ module kpd_llrbuf_props (
       cancel_valid |-> live[cancel_id] && !ctx_cancelled[cancel_id] && !ctx_released[cancel_id]);
   m_release_bound : assume property (@(posedge clk) disable iff (!rst_n) rel_valid |-> rel_allowed);
   m_retire_done : assume property (@(posedge clk) disable iff (!rst_n)
-      retire_valid |-> live[retire_pick] && !ctx_holds[retire_pick] &&
-      (ctx_closed[retire_pick] || ctx_cancelled[retire_pick]));
+      retire_valid |-> live[retire_pick] &&
+      ((ctx_closed[retire_pick] && !ctx_holds[retire_pick]) || ctx_cancelled[retire_pick]));
   m_retire_alone : assume property (@(posedge clk) disable iff (!rst_n)
       retire_valid && s_win_valid |-> retire_pick != win_id);
+  m_retire_after_cancel : assume property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && cancel_valid |-> retire_pick != cancel_id);
 
   a_bind_clean : assert property (@(posedge clk) disable iff (!rst_n) binding |-> bind_clean);
   a_bind_single : assert property (@(posedge clk) disable iff (!rst_n)
@@ -265,6 +299,11 @@ module kpd_llrbuf_props (
   a_free_cause : assert property (@(posedge clk) disable iff (!rst_n) (freeing & ~cause_ok) == 4'd0);
   a_write_bound : assert property (@(posedge clk) disable iff (!rst_n) row_write |-> write_owned);
   a_free_prompt : assert property (@(posedge clk) disable iff (!rst_n) free_late == 4'd0);
+  a_publish_ready : assert property (@(posedge clk) disable iff (!rst_n)
+      s_win_valid |-> s_win_ready);
+  a_queue_live : assert property (@(posedge clk) disable iff (!rst_n) queue_clean);
+  a_input_flows : assert property (@(posedge clk) disable iff (!rst_n)
+      beat_waits && beat_free |-> beat_closes);
   h_tracked : assert property (@(posedge clk) disable iff (!rst_n) tracked == 4'hf);
 `endif
 

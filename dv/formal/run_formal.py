@@ -20,7 +20,7 @@ SCHED_ALL = ["a_release_live", "a_release_verdicts", "a_release_prompt", "a_canc
              "a_issue_bound", "a_issue_order", "a_release_issued", "a_offer_crcq", "a_busy",
              "h_tracked"]
 LLRBUF_ALL = ["a_bind_clean", "a_bind_single", "a_free_cause", "a_write_bound",
-              "a_free_prompt", "h_tracked"]
+              "a_free_prompt", "a_publish_ready", "a_queue_live", "a_input_flows", "h_tracked"]
 
 # name, sby file, task, kind, properties
 PROOFS = [
@@ -35,6 +35,7 @@ FIFO_RTL = "rtl/common/kpd_fifo.v"
 SCL_RTL = "rtl/scl/kpd_scl.v"
 SCHED_RTL = "rtl/sched/kpd_sched.v"
 LLRBUF_RTL = "rtl/llrbuf/kpd_llrbuf.v"
+WINDOW_RTL = "rtl/llrbuf/kpd_llrbuf_window.v"
 
 # simulator benches: top and files, the same harnesses as the proofs
 SIM_BENCHES = {
@@ -47,7 +48,7 @@ SIM_BENCHES = {
               ["rtl/common/kpd_ram_sp.v", "rtl/sched/kpd_sched_age.v", SCHED_RTL,
                "dv/formal/kpd_sched_props.sv", "dv/formal/tb_kpd_sched_props.sv"]),
     "llrbuf": ("tb_kpd_llrbuf_props",
-               ["rtl/common/kpd_ram_sp.v", FIFO_RTL, "rtl/llrbuf/kpd_llrbuf_window.v",
+               ["rtl/common/kpd_ram_sp.v", FIFO_RTL, WINDOW_RTL,
                 "rtl/llrbuf/kpd_llrbuf_gearbox.v", "rtl/llrbuf/kpd_llrbuf_bank.v", LLRBUF_RTL,
                 "dv/formal/kpd_llrbuf_props.sv", "dv/formal/tb_kpd_llrbuf_props.sv"]),
 }
@@ -142,6 +143,15 @@ FAULTS = [
     ("llrbuf_release_lost", "kpd_llrbuf.sby", LLRBUF_RTL,
      "buf_rel_reg[bank]    <= buf_rel_reg[bank] | rel_this;",
      "buf_rel_reg[bank]    <= buf_rel_reg[bank];", "a_free_prompt"),
+    ("llrbuf_publish_any", "kpd_llrbuf.sby", WINDOW_RTL,
+     "assign busy = valid_reg[push_ctx];", "assign busy = |valid_reg;", "a_publish_ready"),
+    ("llrbuf_cancel_kept", "kpd_llrbuf.sby", WINDOW_RTL,
+     "end else if (cancel_hit[entry] | pop_this) begin", "end else if (pop_this) begin",
+     "a_queue_live"),
+    ("llrbuf_cancel_holds", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "assign act_accept = in_valid & cur_in_head & (cur_bound | free_any);",
+     "assign act_accept = in_valid & ~cancel_valid & cur_in_head & (cur_bound | free_any);",
+     "a_input_flows"),
 ]
 
 
@@ -212,6 +222,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=540)
     parser.add_argument("--only", choices=["proofs", "faults"])
     parser.add_argument("--prefix", default="", help="faults whose name starts with this")
+    parser.add_argument("--unit", choices=sorted({p[0] for p in PROOFS}),
+                        help="only the proofs of this harness and the faults named after it")
     parser.add_argument("--plant", metavar="FAULT", help="only write the faulty copy")
     parser.add_argument("--sim-plan", action="store_true",
                         help="plant every fault and print the simulator runs")
@@ -245,6 +257,8 @@ def main():
 
     if args.only != "faults":
         for name, sby, task, kind, props in PROOFS:
+            if args.unit and name != args.unit:
+                continue
             folder = build / "proofs"
             folder.mkdir(parents=True, exist_ok=True)
             sby_path = sby_with(sby, None, None, folder)
@@ -267,7 +281,8 @@ def main():
                 rows.append((label, kind, "fail" if why else "pass", f"{elapsed:.0f}"))
 
     if args.only != "proofs":
-        for fault in [f for f in FAULTS if f[0].startswith(args.prefix)]:
+        for fault in [f for f in FAULTS if f[0].startswith(args.prefix)
+                      and (not args.unit or f[0].startswith(args.unit + "_"))]:
             name, sby, product, _, _, expect = fault
             folder = build / "faults" / name
             copy = plant(fault, folder)

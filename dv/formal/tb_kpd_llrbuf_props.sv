@@ -33,6 +33,7 @@ module tb_kpd_llrbuf_props;
   reg [1:0] span;
   reg [1:0] first;
   reg       taken = 1'b0;
+  reg       retire_now;
   integer   cycle;
   integer   binds = 0;
   integer   writes = 0;
@@ -107,14 +108,15 @@ module tb_kpd_llrbuf_props;
       win_last <= first + span;
 
       retire_pick = $urandom;
-      retire_valid <= (($urandom % 4) == 0) && u_props.live[retire_pick] &&
-          !u_props.ctx_holds[retire_pick] &&
-          (u_props.ctx_closed[retire_pick] || u_props.ctx_cancelled[retire_pick]) &&
-          retire_pick != pick;
+      retire_now = (($urandom % 4) == 0) && u_props.live[retire_pick] &&
+          ((u_props.ctx_closed[retire_pick] && !u_props.ctx_holds[retire_pick]) ||
+           u_props.ctx_cancelled[retire_pick]) && retire_pick != pick;
+      retire_valid <= retire_now;
 
       pick = $urandom;
       cancel_valid <= (($urandom % 12) == 0) && u_props.live[pick] &&
-          !u_props.ctx_cancelled[pick] && !u_props.ctx_released[pick];
+          !u_props.ctx_cancelled[pick] && !u_props.ctx_released[pick] &&
+          !(retire_now && retire_pick == pick);
       cancel_cell <= pick[2];
       cancel_ctx <= pick[1:0];
 
