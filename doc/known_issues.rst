@@ -18,13 +18,10 @@ reported but does not fail the run.
      - Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level reset check are not set up yet. They belong to a release, not to every landing.
    * - two-windows-cancelled
      - weakness
-     - No test cancels two windows of one slot of one cell. Cancels with a half-received REG are tested in the LLR buffer bench.
+     - The LLR buffer bench (``two_windows_cancelled``) and the scheduler bench (``two_zero_commits``) cancel two windows of one slot of one cell at their own ports. No top-level case is checked to do so.
    * - snapshot-write-during-job-read
      - weakness
      - No test writes a snapshot during every one of the scheduler's snapshot reads for a job. The write-priority rule is tested for descriptor reads and one snapshot read.
-   * - cancelled-window-queue-slot
-     - weakness
-     - A cancelled window keeps its entry in the cell's 8-entry window queue until it reaches the head. If the planner reuses that context quickly, window publishing can stall until then. No test reaches it.
    * - dispatcher-proof-depth
      - weakness
      - Nine of the ten dispatcher properties are proved only to 30 cycles from reset (``make formal``). The FIFO, scheduler and LLR-buffer properties are unbounded.

@@ -11,7 +11,7 @@ only that they pass on the right one.
 Drawing the rows
 ----------------
 
-There are 30 mutants, drawn once from the lines of the eight units
+There were 30 mutants, drawn once from the lines of the eight units
 (``rtl/cfg``, ``rtl/plan``, ``rtl/llrbuf``, ``rtl/sched``, ``rtl/gather``,
 ``rtl/rr``, ``rtl/scl`` and ``rtl/crc``). Shared code in ``rtl/common``, the
 generated tables and the top level are not drawn from. The draw is made by
@@ -167,7 +167,9 @@ reason.
 
 The table is committed before any mutant is run. A row leaves it only when
 its mutant does not build or its line is gone, and a later draw (with a new
-seed) only appends rows. When a change above a row moves its unchanged text,
+seed) only appends rows. M16 left when the window queue of ``kpd_llrbuf``
+became one entry per context and its line (the cancelled flags of the old
+queue) was removed, so 29 rows remain. When a change above a row moves its unchanged text,
 the run reports it as ``line gone`` with the new place (``now at line N``),
 and only the line number of the row is updated. ``run --record`` writes the outcomes into the status
 column and leaves waived and equivalent rows alone.
@@ -341,16 +343,6 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - test-llrbuf
      - 20261220
      - killed by test-llrbuf (test cancel_partial_own failed) after a test was added for it
-   * - M16
-     - ``rtl/llrbuf/kpd_llrbuf_window.v``
-     - 132
-     - llrbuf
-     - data
-     - ``cancelled_reg <= cancelled_reg | entry_cancel_hit;``
-     - ``cancelled_reg <= cancelled_reg & entry_cancel_hit;``
-     - test-llrbuf
-     - 20261220
-     - killed by test-llrbuf (test cancel_before failed)
    * - M17
      - ``rtl/sched/kpd_sched.v``
      - 383

@@ -139,7 +139,10 @@ LLR buffers
      - ``llrbuf/hold``, ``llrbuf/buffer_wait``, ``llrbuf/four_cells_aligned``
      - ``llrbuf_input_held``
    * - Cancel before, during and after input
-     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``top/cancelled_window``. Not yet tested: a cancel while the cell has a half-received REG, and two windows of one slot cancelled
+     - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``llrbuf/cancel_partial_own``, ``llrbuf/cancel_partial_other``, ``top/cancelled_window``
+     - ``llrbuf_cancel``
+   * - Cancelled windows never hold a later window, a publish or the input
+     - ``llrbuf/cancel_behind_head``, ``llrbuf/two_windows_cancelled``, ``llrbuf/cancel_queue_reuse``, ``llrbuf/cancel_meets_beat``
      - ``llrbuf_cancel``
    * - Reads while later symbols are written, unwritten rows
      - ``llrbuf/read_during_write``
@@ -159,7 +162,7 @@ Scheduling
      - ``sched/issue_order``, ``sched/ready_by_symbol``
      - ``sched_job_special_class``, ``sched_last_of_context``
    * - Verdicts, release and zero-count cancel
-     - ``sched/verdict_release``, ``sched/zero_cancel``
+     - ``sched/verdict_release``, ``sched/zero_cancel``, ``sched/two_zero_commits``
      - ``sched_release``, ``sched_cancel``
    * - CRC queue full and job backpressure
      - ``sched/crcq_backpressure``, ``top/backpressure``
