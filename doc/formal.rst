@@ -468,9 +468,11 @@ Results
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` takes about 9 minutes on this machine, most of it in
-the bounded dispatcher run. The scheduler and LLR buffer proofs and their
-faults add about 5 minutes of it.
+A whole ``make formal`` took about 7 minutes on this machine before the
+three cancel properties were added, most of it in the bounded dispatcher run.
+Run alone with ``--unit``, the scheduler took 94 s for its proof and 10 to
+38 s for each of its nine faults, and the LLR buffers 134 s for the proof and
+8 to 22 s for each of theirs.
 
 Not covered
 -----------
