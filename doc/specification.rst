@@ -131,7 +131,11 @@ The planner takes plan requests from ``kpd_cfg``. A request names the cells
 that ticked in one cycle, each with frame, slot and BWP. Requests are served
 in arrival order, but pass 1 of every waiting request runs before pass 2 of
 any cell, so the windows of all cells are published early. Within a request,
-cells are taken in index order.
+cells are taken in index order. A cell keeps the pass-1 results of two
+requests (one waiting for or in pass 2, one newer), so only a third request
+of a cell waits until the oldest one's pass 2 has ended. A cell joins the
+pass-2 queue when its pass 1 ends, or, if its older results are still
+waiting, when their pass 2 ends.
 
 Pass 1 reads the BWP word, the cell word, the size and RNTI tables, the
 BWP's three CORESETs and ten sets. A BWP whose valid bit is clear plans
@@ -238,9 +242,9 @@ context. Only the head window, the oldest of the cell, is open. A window
 leaves its entry when it closes or when its context is cancelled, whether it
 is the head or not, so a cancelled window never holds up a later window, a
 publish or the input. A context is released only after its window has left,
-so every publish is accepted in its own cycle. A beat goes to the head window
-when the slot matches and the symbol lies in the window. A buffer is bound to the head window at its first
-beat. The window closes at the ``tlast`` of its last symbol, or early (with
+so every publish is accepted in its own cycle. A beat goes to the head
+window when the slot matches and the symbol lies in the window. A buffer is
+bound to the head window at its first beat. The window closes at the ``tlast`` of its last symbol, or early (with
 INPUT_SHORT) at a beat for a later symbol, a later window or a newer slot.
 ``kpd_llrbuf`` reports to the scheduler the buffer bound, the highest symbol
 whose ``tlast`` has been seen, and the closing. A buffer is freed when its

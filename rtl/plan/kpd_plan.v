@@ -5,8 +5,9 @@
 // then and now. Pass 1 of a request publishes the windows of all its cells,
 // and each cell then waits in the pass-2 queue for its candidates to be
 // mapped and its contexts committed. A waiting request runs its pass 1
-// before the next pass 2 starts, unless one of its cells still waits for
-// pass 2, because the per-cell results are kept once.
+// before the next pass 2 starts. Pass 2 reads its own copy of a cell's pass-1
+// results, so a cell holds the results of two requests, and only a third
+// request of a cell waits for that cell's pass 2.
 `include "kpd_defs.vh"
 
 module kpd_plan (
@@ -73,6 +74,7 @@ module kpd_plan (
   reg     [                        1:0] state_reg;
   reg                                   started_reg;
   reg     [             `KPD_CELLS-1:0] p2_pending_reg;
+  reg     [             `KPD_CELLS-1:0] parked_reg;
   reg     [            `KPD_CELL_W-1:0] p2_cell_reg;
   reg     [              CTX_TOTAL-1:0] ctx_free_reg;
   reg     [           3*`KPD_CELLS-1:0] busy_count_reg;
@@ -133,7 +135,7 @@ module kpd_plan (
   wire    [                       33:0] div_quotient;
   wire    [                       16:0] div_remainder;
 
-  // per-cell results of pass 1
+  // per-cell results of pass 1, and the copies that pass 2 reads
   wire    [ `KPD_CELLS*`KPD_SLOT_W-1:0] cell_slot;
   wire    [  `KPD_CELLS*`KPD_BWP_W-1:0] cell_bwp;
   wire    [   `KPD_CELLS*`KPD_MU_W-1:0] cell_mu;
@@ -147,6 +149,19 @@ module kpd_plan (
   wire    [           4*`KPD_CELLS-1:0] win_valid;
   wire    [4*`KPD_CTX_W*`KPD_CELLS-1:0] win_ctx;
   wire    [4*`KPD_SYM_W*`KPD_CELLS-1:0] win_first;
+  reg     [ `KPD_CELLS*`KPD_SLOT_W-1:0] p2_slot_reg;
+  reg     [  `KPD_CELLS*`KPD_BWP_W-1:0] p2_bwp_reg;
+  reg     [   `KPD_CELLS*`KPD_MU_W-1:0] p2_mu_reg;
+  reg     [             `KPD_CELLS-1:0] p2_size_drop_reg;
+  reg     [         3*8*`KPD_CELLS-1:0] p2_cs_nce_reg;
+  reg     [         3*2*`KPD_CELLS-1:0] p2_cs_dur_reg;
+  reg     [           3*`KPD_CELLS-1:0] p2_cs_scr_reg;
+  reg     [          10*`KPD_CELLS-1:0] p2_set_css_reg;
+  reg     [        10*2*`KPD_CELLS-1:0] p2_set_cs_reg;
+  reg     [       10*14*`KPD_CELLS-1:0] p2_set_occ_reg;
+  reg     [           4*`KPD_CELLS-1:0] p2_win_valid_reg;
+  reg     [4*`KPD_CTX_W*`KPD_CELLS-1:0] p2_win_ctx_reg;
+  reg     [4*`KPD_SYM_W*`KPD_CELLS-1:0] p2_win_first_reg;
 
   integer                               index;
 
@@ -169,15 +184,30 @@ module kpd_plan (
       .level  (req_level)
   );
 
+  // A cell enters the pass-2 queue when pass 1 finishes it and its copy is
+  // free, or, with results parked, when its previous pass 2 ends. Pass 1 and
+  // pass 2 never run together, so the two never push in one cycle.
+  wire                   p2_end;
+  wire                   p1_to_copy;
+  wire                   park_to_copy;
+  wire                   p2q_push;
+  wire [`KPD_CELL_W-1:0] p2q_push_cell;
+
+  assign p2_end = (state_reg == S_P2) && !started_reg && !p2_busy;
+  assign p1_to_copy = p1_cell_done && !p2_pending_reg[p1_cell_done_id];
+  assign park_to_copy = p2_end && parked_reg[p2_cell_reg];
+  assign p2q_push = p1_to_copy | park_to_copy;
+  assign p2q_push_cell = p1_cell_done ? p1_cell_done_id : p2_cell_reg;
+
   kpd_fifo #(
       .WIDTH  (`KPD_CELL_W),
       .DEPTH_W(2)
   ) u_pass2_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(p1_cell_done),
+      .s_valid(p2q_push),
       .s_ready(p2q_ready),
-      .s_data (p1_cell_done_id),
+      .s_data (p2q_push_cell),
       .m_valid(p2q_valid),
       .m_ready(p2q_pop),
       .m_data (p2q_cell),
@@ -185,7 +215,7 @@ module kpd_plan (
   );
 
   // pass selection
-  wire p1_go = req_valid && ((req_cells & p2_pending_reg) == {`KPD_CELLS{1'b0}});
+  wire p1_go = req_valid && ((req_cells & parked_reg) == {`KPD_CELLS{1'b0}});
 
   assign p1_start = (state_reg == S_IDLE) && p1_go;
   assign req_pop  = p1_start;
@@ -197,10 +227,13 @@ module kpd_plan (
       state_reg <= S_IDLE;
       started_reg <= 1'b0;
       p2_pending_reg <= {`KPD_CELLS{1'b0}};
+      parked_reg <= {`KPD_CELLS{1'b0}};
       p2_cell_reg <= {`KPD_CELL_W{1'b0}};
     end else begin
       started_reg <= p1_start | p2_start;
-      if (p1_cell_done) p2_pending_reg[p1_cell_done_id] <= 1'b1;
+      if (p1_to_copy) p2_pending_reg[p1_cell_done_id] <= 1'b1;
+      if (p1_cell_done && p2_pending_reg[p1_cell_done_id]) parked_reg[p1_cell_done_id] <= 1'b1;
+      if (park_to_copy) parked_reg[p2_cell_reg] <= 1'b0;
       case (state_reg)
         S_IDLE: begin
           if (p1_start) begin
@@ -214,8 +247,8 @@ module kpd_plan (
           if (!started_reg && !p1_busy) state_reg <= S_IDLE;
         end
         S_P2: begin
-          if (!started_reg && !p2_busy) begin
-            p2_pending_reg[p2_cell_reg] <= 1'b0;
+          if (p2_end) begin
+            p2_pending_reg[p2_cell_reg] <= parked_reg[p2_cell_reg];
             state_reg <= S_IDLE;
           end
         end
@@ -245,7 +278,33 @@ module kpd_plan (
 
   // A cell's configuration must not be copied while any of its requests is
   // queued, in pass 1 or waiting for or in pass 2.
-  assign plan_busy = pass1_busy | p2_pending_reg;
+  assign plan_busy = pass1_busy | p2_pending_reg | parked_reg;
+
+  // pass-2 copies, one cell at a time
+  generate
+    for (gc = 0; gc < `KPD_CELLS; gc = gc + 1) begin : g_copy
+      wire load = (p1_to_copy && (p1_cell_done_id == gc)) || (park_to_copy && (p2_cell_reg == gc));
+
+      always @(posedge clk) begin
+        if (load) begin
+          p2_slot_reg[gc*`KPD_SLOT_W+:`KPD_SLOT_W] <= cell_slot[gc*`KPD_SLOT_W+:`KPD_SLOT_W];
+          p2_bwp_reg[gc*`KPD_BWP_W+:`KPD_BWP_W] <= cell_bwp[gc*`KPD_BWP_W+:`KPD_BWP_W];
+          p2_mu_reg[gc*`KPD_MU_W+:`KPD_MU_W] <= cell_mu[gc*`KPD_MU_W+:`KPD_MU_W];
+          p2_size_drop_reg[gc] <= cell_size_drop[gc];
+          p2_cs_nce_reg[gc*24+:24] <= cs_nce[gc*24+:24];
+          p2_cs_dur_reg[gc*6+:6] <= cs_dur[gc*6+:6];
+          p2_cs_scr_reg[gc*3+:3] <= cs_scr[gc*3+:3];
+          p2_set_css_reg[gc*10+:10] <= set_css[gc*10+:10];
+          p2_set_cs_reg[gc*20+:20] <= set_cs[gc*20+:20];
+          p2_set_occ_reg[gc*140+:140] <= set_occ[gc*140+:140];
+          p2_win_valid_reg[gc*4+:4] <= win_valid[gc*4+:4];
+          p2_win_ctx_reg[gc*4*`KPD_CTX_W+:4*`KPD_CTX_W] <= win_ctx[gc*4*`KPD_CTX_W+:4*`KPD_CTX_W];
+          p2_win_first_reg[gc*4*`KPD_SYM_W+:4*`KPD_SYM_W] <=
+              win_first[gc*4*`KPD_SYM_W+:4*`KPD_SYM_W];
+        end
+      end
+    end
+  endgenerate
 
   // free contexts
   always @(posedge clk) begin
@@ -350,19 +409,19 @@ module kpd_plan (
       .start           (p2_start),
       .start_cell      (p2q_cell),
       .busy            (p2_busy),
-      .cell_slot       (cell_slot),
-      .cell_bwp        (cell_bwp),
-      .cell_mu         (cell_mu),
-      .cell_size_drop  (cell_size_drop),
-      .cs_nce          (cs_nce),
-      .cs_dur          (cs_dur),
-      .cs_scr          (cs_scr),
-      .set_css         (set_css),
-      .set_cs          (set_cs),
-      .set_occ         (set_occ),
-      .win_valid       (win_valid),
-      .win_ctx         (win_ctx),
-      .win_first       (win_first),
+      .cell_slot       (p2_slot_reg),
+      .cell_bwp        (p2_bwp_reg),
+      .cell_mu         (p2_mu_reg),
+      .cell_size_drop  (p2_size_drop_reg),
+      .cs_nce          (p2_cs_nce_reg),
+      .cs_dur          (p2_cs_dur_reg),
+      .cs_scr          (p2_cs_scr_reg),
+      .set_css         (p2_set_css_reg),
+      .set_cs          (p2_set_cs_reg),
+      .set_occ         (p2_set_occ_reg),
+      .win_valid       (p2_win_valid_reg),
+      .win_ctx         (p2_win_ctx_reg),
+      .win_first       (p2_win_first_reg),
       .cfg_cell_primary(cfg_cell_primary),
       .cfg_m_max       (cfg_m_max),
       .cfg_c_max       (cfg_c_max),

@@ -248,7 +248,7 @@ class Planner:
         self.qcl(plans)
         for p in plans:
             self.form_windows(p, accepted_free)
-            self.plans[p.cell] = p
+            self.plans.setdefault(p.cell, []).append(p)
 
     # pass 2
     def hash_y(self, p, cs_index):
@@ -270,7 +270,7 @@ class Planner:
         return m_lim, c_lim
 
     def pass2(self, cell):
-        p = self.plans.pop(cell)
+        p = self.plans[cell].pop(0)
         if not p.valid:
             return
         m_lim, c_lim = self.limits(p.mu)
@@ -373,7 +373,9 @@ def descriptor(d):
 
 def run(cfg, regs, requests, burst, release):
     """requests: list of {cell: (frame, slot, bwp)}. Mirrors the planner's order:
-    a queued request runs pass 1 unless one of its cells waits for pass 2.
+    a queued request runs pass 1 unless one of its cells already holds the
+    results of two requests. A cell joins the pass-2 queue when its pass 1
+    ends, or, when its earlier results still wait, once their pass 2 ends.
     burst 0 sends a request once the previous one is done, 1 sends them all
     at once and 2 sends one as soon as the previous one has finished pass 1."""
     model = Planner(cfg, regs)
@@ -389,15 +391,36 @@ def run(cfg, regs, requests, burst, release):
         queue = list(requests)
         accepted = [model.free_now() for _ in queue] if burst == 1 else [model.free_now()]
         pending = []
+        waiting = set()
+        parked = set()
+
+        def next_pass2():
+            cell = pending.pop(0)
+            pass2(cell)
+            if cell in parked:
+                parked.remove(cell)
+                pending.append(cell)
+            else:
+                waiting.remove(cell)
+
         while queue or pending:
-            if queue and not set(queue[0]) & set(pending):
+            if queue and not set(queue[0]) & parked:
                 req = queue.pop(0)
                 model.pass1(req, accepted.pop(0))
-                pending.extend(sorted(req))
+                for cell in sorted(req):
+                    if cell in waiting:
+                        parked.add(cell)
+                    else:
+                        waiting.add(cell)
+                        pending.append(cell)
                 if burst == 2 and queue:
+                    # The next request arrives a few cycles after this pass 1,
+                    # once a waiting pass 2 has started, and before it commits.
                     accepted.append(model.free_now())
+                    if pending:
+                        next_pass2()
             else:
-                pass2(pending.pop(0))
+                next_pass2()
     else:
         for req in requests:
             model.pass1(req, model.free_now())

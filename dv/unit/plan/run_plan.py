@@ -254,6 +254,17 @@ def case_same_cell_pass2():
     return cfg, plan_model.Regs(), reqs, 2, 2
 
 
+def case_same_cell_queued():
+    # Three requests of one cell are taken together. The second runs pass 1
+    # before the first one's pass 2, so it cannot take a context that pass 2
+    # frees, and the third waits for that pass 2.
+    cfg = Config()
+    basic_cell(cfg, mu=0)
+    cfg.coreset(0, 0, 0, 0xFF, 1)
+    cfg.sset(0, 0, 0, cs=0, css=1, symbols=0b10001, sizes=2, cand=(0, 0, 2, 1, 0), rnti=0x10)
+    return cfg, plan_model.Regs(), [{0: (3, 4, 0)}, {0: (3, 5, 0)}, {0: (3, 6, 0)}], 1, 2
+
+
 def case_ca_limit(cells_at_mu):
     # CA limits with N_CELLS[mu] of 5 to 15 and a sum above N_CAP
     cfg, _, reqs, _, _ = case_ca()
@@ -418,7 +429,8 @@ def main():
     for seed in range(1, 31):
         cases.append(("random_%d" % seed, lambda seed=seed: random_case(seed)))
     cases += [("context_released_after_request", case_context_release),
-              ("same_cell_in_pass2", case_same_cell_pass2), ("merge_then_rollback", case_merge_rollback)]
+              ("same_cell_in_pass2", case_same_cell_pass2), ("merge_then_rollback", case_merge_rollback),
+              ("same_cell_queued", case_same_cell_queued)]
     for cells_at_mu in range(5, 16):
         cases.append(("ca_limit_%d" % cells_at_mu, lambda n=cells_at_mu: case_ca_limit(n)))
     passed = failed = 0
