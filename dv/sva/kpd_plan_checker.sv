@@ -31,7 +31,11 @@ module kpd_plan_checker (
     input wire [                7:0] c_limit,
     input wire                       pass2_busy,
     input wire [               27:0] c_counts,
-    input wire [               27:0] s_counts
+    input wire [               27:0] s_counts,
+    input wire                       pass2_push,
+    input wire                       pass2_room,
+    input wire [     `KPD_CELLS-1:0] pass2_pending,
+    input wire [     `KPD_CELLS-1:0] parked
 );
 
   reg  [31:0] free_shadow;
@@ -107,6 +111,13 @@ module kpd_plan_checker (
   busy_while_committing :
   assert property (@(posedge clk) disable iff (!rst_n) m_commit_valid |-> plan_busy[m_commit_cell]);
 
+  // a cell holds at most two requests' results and sits in the pass-2 queue once
+  pass2_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pass2_push |-> pass2_room);
+
+  parked_behind_pass2 :
+  assert property (@(posedge clk) disable iff (!rst_n) (parked & ~pass2_pending) == {`KPD_CELLS{1'b0}});
+
   // limits of the cell in pass 2
   decode_limit :
   assert property (@(posedge clk) disable iff (!rst_n) pass2_busy |-> dec_count <= {1'b0, m_limit});
@@ -153,5 +164,9 @@ bind kpd_plan kpd_plan_checker u_checker (
     .c_limit          (u_pass2.u_limits.c_limit),
     .pass2_busy       (p2_busy),
     .c_counts         (u_pass2.u_list.c_count_reg),
-    .s_counts         (u_pass2.u_list.s_count_reg)
+    .s_counts         (u_pass2.u_list.s_count_reg),
+    .pass2_push       (p2q_push),
+    .pass2_room       (p2q_ready),
+    .pass2_pending    (p2_pending_reg),
+    .parked           (parked_reg)
 );

@@ -201,7 +201,13 @@ module tb_plan;
   task automatic wait_pass1(input integer r);
     begin
       @(posedge clk);
-      while ((pass1_busy & req_cells_mem[r]) != 4'd0) @(posedge clk);
+      while ((pass1_busy & req_cells_mem[r]) != 4'd0) begin
+        @(posedge clk);
+        if (cycle > 2000000) begin
+          $display("TIMEOUT");
+          $finish;
+        end
+      end
       repeat (8) @(posedge clk);
     end
   endtask
