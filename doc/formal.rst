@@ -302,7 +302,7 @@ cancel.
        buffer equal the harness record.
      - unbounded (abc pdr)
 
-All nine are proved together in about 135 s. In a run without the helper,
+All nine are proved together in 36 s (134 s while the machine was loaded). In a run without the helper,
 ``a_free_prompt`` was still undecided when the five-minute limit stopped it.
 The harness reads the binding strobe, ``free_buf``, the head registers, the
 buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``,
@@ -456,10 +456,10 @@ Results
      - 63 s
    * - LLR buffers, nine properties, unbounded
      - proved
-     - 135 s
+     - 36 to 134 s
    * - 33 planted faults, BMC
      - all caught by their property
-     - 1 to 7 s each, 22 s for ``sched_busy_both``, 8 to 22 s for the
+     - 1 to 7 s each, 22 s for ``sched_busy_both``, 2 to 22 s for the
        nine LLR buffer faults
    * - Simulator, four harnesses, 20,000 or 30,000 cycles
      - no assertion failed
@@ -471,8 +471,8 @@ Results
 A whole ``make formal`` took about 7 minutes on this machine before the
 three cancel properties were added, most of it in the bounded dispatcher run.
 Run alone with ``--unit``, the scheduler took 94 s for its proof and 10 to
-38 s for each of its nine faults, and the LLR buffers 134 s for the proof and
-8 to 22 s for each of theirs.
+38 s for each of its nine faults, and the LLR buffers 36 s for the proof and
+2 to 4 s for each of theirs (134 s and 8 to 22 s while the machine was loaded).
 
 Not covered
 -----------

@@ -35,22 +35,29 @@ module kpd_llrbuf_window (
   localparam SYMS = 14;
 
   reg     [    ENTRIES-1:0] valid_reg;
-  reg     [`KPD_SLOT_W-1:0] slot_reg         [0:ENTRIES-1];
-  reg     [ `KPD_SYM_W-1:0] first_reg        [0:ENTRIES-1];
-  reg     [ `KPD_SYM_W-1:0] last_reg         [0:ENTRIES-1];
+  reg     [`KPD_SLOT_W-1:0] slot_reg          [0:ENTRIES-1];
+  reg     [ `KPD_SYM_W-1:0] first_reg         [0:ENTRIES-1];
+  reg     [ `KPD_SYM_W-1:0] last_reg          [0:ENTRIES-1];
   // older_reg[i] has bit j set when entry j was published before entry i
-  reg     [    ENTRIES-1:0] older_reg        [0:ENTRIES-1];
+  reg     [    ENTRIES-1:0] older_reg         [0:ENTRIES-1];
 
   // cancelled symbols of one slot
   reg                       record_valid_reg;
   reg     [`KPD_SLOT_W-1:0] record_slot_reg;
   reg     [       SYMS-1:0] record_mask_reg;
 
-  // last two distinct retired slots
+  // last two distinct retired slots, and a pop still to be entered
   reg                       recent_valid_reg;
   reg     [`KPD_SLOT_W-1:0] recent_slot_reg;
   reg                       older_valid_reg;
   reg     [`KPD_SLOT_W-1:0] older_slot_reg;
+  reg                       retire_reg;
+  reg     [`KPD_SLOT_W-1:0] retire_slot_reg;
+  wire                      retire_new;
+  wire                      seen_recent_valid;
+  wire    [`KPD_SLOT_W-1:0] seen_recent_slot;
+  wire                      seen_older_valid;
+  wire    [`KPD_SLOT_W-1:0] seen_older_slot;
 
   wire                      head_valid;
   wire    [    ENTRIES-1:0] head_onehot;
@@ -107,9 +114,9 @@ module kpd_llrbuf_window (
   assign beat_sym_bit = {{(SYMS - 1) {1'b0}}, 1'b1} << beat_sym;
   assign record_hit = record_valid_reg & (record_slot_reg == beat_slot) &
       |(record_mask_reg & beat_sym_bit);
-  assign older_hit = (older_valid_reg & (older_slot_reg == beat_slot) &
+  assign older_hit = (seen_older_valid & (seen_older_slot == beat_slot) &
                       ~(head_valid & (head_slot == beat_slot))) |
-                     (recent_valid_reg & (recent_slot_reg == beat_slot) &
+                     (seen_recent_valid & (seen_recent_slot == beat_slot) &
                       head_valid & (head_slot != beat_slot));
   assign beat_silent = record_hit | older_hit;
 
@@ -179,6 +186,24 @@ module kpd_llrbuf_window (
     end
   end
 
+  // Retired slots are entered one cycle after the pop, which keeps the late
+  // pop off their enables. The beat of that cycle sees them as already entered.
+  assign retire_new = retire_reg & (~recent_valid_reg | (recent_slot_reg != retire_slot_reg));
+  assign seen_recent_valid = recent_valid_reg | retire_new;
+  assign seen_recent_slot = retire_new ? retire_slot_reg : recent_slot_reg;
+  assign seen_older_valid = retire_new ? recent_valid_reg : older_valid_reg;
+  assign seen_older_slot = retire_new ? recent_slot_reg : older_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_reg      <= 1'b0;
+      retire_slot_reg <= {`KPD_SLOT_W{1'b0}};
+    end else begin
+      retire_reg      <= pop;
+      retire_slot_reg <= head_slot;
+    end
+  end
+
   // retired slots
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -186,9 +211,9 @@ module kpd_llrbuf_window (
       recent_slot_reg  <= {`KPD_SLOT_W{1'b0}};
       older_valid_reg  <= 1'b0;
       older_slot_reg   <= {`KPD_SLOT_W{1'b0}};
-    end else if (pop & (~recent_valid_reg | (recent_slot_reg != head_slot))) begin
+    end else if (retire_new) begin
       recent_valid_reg <= 1'b1;
-      recent_slot_reg  <= head_slot;
+      recent_slot_reg  <= retire_slot_reg;
       older_valid_reg  <= recent_valid_reg;
       older_slot_reg   <= recent_slot_reg;
     end
