@@ -95,7 +95,7 @@ in the last column.
 | Four simultaneous ticks with COMMIT to the last window published | 3,923 cycles | 4,000 | `perf-plan` |
 | Gap to a floating-point list-8 decoder at 1 % BLER (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | 99.7 %, 99.4 % | 90 % | `coverage` |
-| Worst setup slack at 450 MHz, slow corner, after synthesis (netlist; estimate with wires and clock tree) | +45.8 ps; +8 ps | no negative slack | `synth` |
+| Worst setup slack at 450 MHz, slow corner, after synthesis (netlist; estimate with wires and clock tree) | -114.7 ps; +4 ps (missed, see known issues) | no negative slack | `synth` |
 
 Synthesis and timing are in `syn/README.rst`, and everything that fails or
 is not built yet is in `doc/known_issues.rst`. py3gpp 0.6.0 has no list
