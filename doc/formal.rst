@@ -19,7 +19,10 @@ simulator.
 
 ``make formal`` runs the proofs and then every planted fault, and
 ``make formal-sim`` runs the concurrent form in the simulator. Both print one
-``PASS`` or ``FAIL`` line per check and end with a count. An undecided proof,
+``PASS`` or ``FAIL`` line per check and end with a count. To run one harness,
+call ``dv/formal/run_formal.py --build <folder> --unit llrbuf`` (or ``fifo``,
+``scl``, ``sched``), which takes that harness's proofs and the faults named
+after it, and add ``--only proofs`` or ``--only faults`` for one half. An undecided proof,
 a time-out or a property that is missing from the proof model is a failure.
 Everything is built in ``build/formal``.
 
@@ -267,8 +270,14 @@ It constrains the planner, the scheduler and the gather:
   has released,
 * the gather releases only a buffer that progress has reported as bound, once
   a binding, and never a buffer of a cancelled context,
-* a context is retired (released by the scheduler) only once it is closed or
-  cancelled and holds no buffer, and only then can it be published again.
+* a context is retired (released by the scheduler) once it is cancelled, or
+  once it is closed and holds no buffer, never in the cycle of its own
+  cancel, and only then can it be published again.
+
+A cancelled context may be retired while it still holds a buffer, as the
+scheduler does one cycle after the cancel. That is the buffer a beat bound in
+the cycle of the cancel, which ``kpd_llrbuf`` frees one cycle after the
+cancel.
 
 ``hold_cells`` is free.
 
@@ -289,7 +298,8 @@ It constrains the planner, the scheduler and the gather:
      - unbounded (abc pdr)
    * - ``a_free_cause``
      - A buffer is freed only after its closed event and its release have
-       both arrived, or when its context is cancelled.
+       both arrived, or when its context is cancelled in this or the
+       previous cycle.
      - unbounded (abc pdr)
    * - ``a_write_bound``
      - A row write goes only to a buffer that is bound to the context of the
@@ -299,16 +309,33 @@ It constrains the planner, the scheduler and the gather:
      - A buffer is free in the cycle after both its closed event and its
        release have arrived.
      - unbounded (abc pdr)
+   * - ``a_publish_ready``
+     - Every publish that the planner may make (a context that is not live)
+       is accepted in its own cycle, however many windows were cancelled
+       before it.
+     - unbounded (abc pdr)
+   * - ``a_queue_live``
+     - Every window entry of cells 0 and 1 belongs to a live context that is
+       neither cancelled nor closed, and no other entry is valid. A cancelled
+       window is therefore never the head, from the cycle after its cancel.
+     - unbounded (abc pdr)
+   * - ``a_input_flows``
+     - The beat at the head of the input queue is taken, or closes a window
+       early, in every cycle unless its cell is on hold or all four buffers
+       are bound. A cancel never holds it.
+     - unbounded (abc pdr)
    * - ``h_tracked``
      - Helper: allocation, closed and released flags and the owner of every
        buffer equal the harness record.
      - unbounded (abc pdr)
 
-All six are proved together in 15 to 35 s. In a run without the helper,
+All nine are proved together in 36 s (134 s while the machine was loaded). In a run without the helper,
 ``a_free_prompt`` was still undecided when the five-minute limit stopped it.
 The harness reads the binding strobe, ``free_buf``, the head registers, the
-buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``
-and the write port of ``u_bank`` by hierarchical reference.
+buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``,
+the write port of ``u_bank``, the input queue handshake, ``act_close_early``
+and the ``valid_reg`` of every ``g_win`` window block by hierarchical
+reference.
 
 Planner limits and set order
 ----------------------------
@@ -634,6 +661,17 @@ stop on the same assertion.
    * - ``crc_out_header_lost``
      - The output stage drops the first beat of a result.
      - ``a_track_result``
+   * - ``llrbuf_publish_any``
+     - A publish waits while any window of the cell is queued (in
+       ``kpd_llrbuf_window.v``).
+     - ``a_publish_ready``
+   * - ``llrbuf_cancel_kept``
+     - A cancel leaves its window in the queue (in
+       ``kpd_llrbuf_window.v``).
+     - ``a_queue_live``
+   * - ``llrbuf_cancel_holds``
+     - No beat is taken into a window in the cycle of a cancel.
+     - ``a_input_flows``
 
 Results
 -------
@@ -654,16 +692,16 @@ Results
    * - Scheduler, ten properties, unbounded
      - proved
      - 63 to 94 s
-   * - LLR buffers, six properties, unbounded
+   * - LLR buffers, nine properties, unbounded
      - proved
-     - 15 to 35 s
+     - 36 to 134 s
    * - Planner, seven properties and five helpers, unbounded
      - proved
      - 144 to 170 s
    * - CRC check, five properties and four helpers, unbounded
      - proved
      - 4 to 11 s
-   * - 30 planted faults of the first four blocks, BMC
+   * - 33 planted faults of the first four blocks, BMC
      - all caught by their property
      - 1 to 16 s each, 22 to 45 s for ``sched_busy_both``
    * - 5 planted faults of the CRC check, BMC
@@ -675,15 +713,16 @@ Results
    * - Simulator, six harnesses, 20,000 to 40,000 cycles
      - no assertion failed
      - under 1 s each
-   * - Simulator, 41 planted faults
+   * - Simulator, 44 planted faults
      - all caught by their property
      - under 1 s each
 
-A whole ``make formal`` (96 checks) took 9 minutes 17 s on this machine
-while other jobs loaded it, and ``make formal-sim`` (47 checks) took 13 to
+These times were taken in separate runs while other jobs loaded the
+machine. Before the three cancel properties of the LLR buffers were added,
+a whole ``make formal`` took 9 minutes 17 s and ``make formal-sim`` 13 to
 22 s. The planner proof and its faults take about 4 minutes of it, the
-scheduler proof and its faults about 3. The dispatcher's bounded run, which
-took about 5 minutes, is no longer needed.
+scheduler proof and its faults about 3. Run alone with ``--unit``, the LLR
+buffers took 36 s for the proof and 2 to 4 s for each of their faults.
 
 Not covered
 -----------

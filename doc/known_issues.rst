@@ -16,18 +16,9 @@ reported but does not fail the run.
    * - pnr
      - feature
      - Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level reset check are not set up yet. They belong to a release, not to every landing.
-   * - cancelled-window-queue-slot
-     - weakness
-     - A cancelled window keeps its entry in the cell's 8-entry window queue until it reaches the head. If the planner reuses that context quickly, window publishing can stall until then. ``top/cancel_reuse_context`` reaches it.
-   * - top_cancel_reuse_context
-     - test
-     - Once the cancelled entries behind an open window fill the cell's window queue, the next slot is never published, so its input is held and ``s_axis_llr_tready`` stays low past the bound (``make test-top``). The model publishes that slot at once, and its input closes the open windows early. This is the issue ``cancelled-window-queue-slot`` above.
-   * - top_cancel_tick_before_release
-     - test
-     - When a cell ticks again while its previous slot is still in pass 1, the RTL runs the previous slot's pass 2 before the new request's pass 1 and gives the new slot a context that a cancel freed after its request was taken. The specification (Planning, and Contexts, snapshots and windows) asks for the new pass 1 first and the lowest context free when the request was taken (``make test-top``).
-   * - top_cancel_meets_beat
-     - test
-     - A beat of the cell's next window taken one cycle before the cancel pulse of the window ahead of it, in the cycle of that window's commit, closes the window without INPUT_SHORT. The window was still open at ``kpd_llrbuf`` when the beat was taken, so the model counts INPUT_SHORT and ERR_COUNT[8] reads one less than expected (``make test-top``).
+   * - top-synthesis-gather-path
+     - target
+     - ``make synth`` of ``kpd_top`` misses 450 MHz by 114.7 ps (estimate with wires +4 ps), on 113 endpoints of ``kpd_gather`` (``walk_slot_reg`` to ``walk_work_reg``). The gather RTL is unchanged and its own ``make synth SYNTH_TOPS=kpd_gather`` meets (+77 ps, estimate +49 ps). The path turned negative when the planner's pass-2 copies and the LLR buffer window entries were added elsewhere in the top.
    * - bler-reference
      - weakness
      - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``).

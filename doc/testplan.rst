@@ -155,6 +155,9 @@ LLR buffers
    * - Cancel before, during and after input
      - ``llrbuf/cancel_before``, ``llrbuf/cancel_during``, ``llrbuf/cancel_after``, ``llrbuf/cancel_partial_own``, ``llrbuf/cancel_partial_other``, ``top/cancelled_window``, ``top/two_windows_cancelled``
      - ``llrbuf_cancel``
+   * - Cancelled windows never hold a later window, a publish or the input
+     - ``llrbuf/cancel_behind_head``, ``llrbuf/two_windows_cancelled``, ``llrbuf/cancel_queue_reuse``, ``llrbuf/cancel_meets_beat``
+     - ``llrbuf_cancel``
    * - Cancel in the same cycle as a publish or as a window's first beat
      - ``llrbuf/cancel_meets_publish``, ``top/cancel_meets_beat``
      -
@@ -202,7 +205,7 @@ Scheduling
      - ``sched/issue_order``, ``sched/ready_by_symbol``
      - ``sched_job_special_class``, ``sched_last_of_context``
    * - Verdicts, release and zero-count cancel
-     - ``sched/verdict_release``, ``sched/zero_cancel``
+     - ``sched/verdict_release``, ``sched/zero_cancel``, ``sched/two_zero_commits``
      - ``sched_release``, ``sched_cancel``
    * - CRC queue full and job backpressure
      - ``sched/crcq_backpressure``, ``top/backpressure``

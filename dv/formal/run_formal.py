@@ -20,7 +20,7 @@ SCHED_ALL = ["a_release_live", "a_release_verdicts", "a_release_prompt", "a_canc
              "a_issue_bound", "a_issue_order", "a_release_issued", "a_offer_crcq", "a_busy",
              "h_tracked"]
 LLRBUF_ALL = ["a_bind_clean", "a_bind_single", "a_free_cause", "a_write_bound",
-              "a_free_prompt", "h_tracked"]
+              "a_free_prompt", "a_publish_ready", "a_queue_live", "a_input_flows", "h_tracked"]
 PLAN_ALL = ["a_count_limit", "a_commit_limit", "a_commit_whole", "a_set_order", "a_drop_final",
             "a_limit_value", "a_limit_request", "h_counts", "h_steps", "h_commit", "h_limit_idle",
             "h_limits"]
@@ -48,6 +48,7 @@ PLAN_LIST_RTL = "rtl/plan/kpd_plan_list.v"
 PLAN_LIMITS_RTL = "rtl/plan/kpd_plan_limits.v"
 PLAN_PASS2_RTL = "rtl/plan/kpd_plan_pass2.v"
 PLAN_VISIT_RTL = "rtl/plan/kpd_plan_visit.v"
+WINDOW_RTL = "rtl/llrbuf/kpd_llrbuf_window.v"
 
 # simulator benches: top and files, the same harnesses as the proofs
 SIM_BENCHES = {
@@ -60,7 +61,7 @@ SIM_BENCHES = {
               ["rtl/common/kpd_ram_sp.v", "rtl/sched/kpd_sched_age.v", SCHED_RTL,
                "dv/formal/kpd_sched_props.sv", "dv/formal/tb_kpd_sched_props.sv"]),
     "llrbuf": ("tb_kpd_llrbuf_props",
-               ["rtl/common/kpd_ram_sp.v", FIFO_RTL, "rtl/llrbuf/kpd_llrbuf_window.v",
+               ["rtl/common/kpd_ram_sp.v", FIFO_RTL, WINDOW_RTL,
                 "rtl/llrbuf/kpd_llrbuf_gearbox.v", "rtl/llrbuf/kpd_llrbuf_bank.v", LLRBUF_RTL,
                 "dv/formal/kpd_llrbuf_props.sv", "dv/formal/tb_kpd_llrbuf_props.sv"]),
     "crc": ("tb_kpd_crc_props",
@@ -196,6 +197,15 @@ FAULTS = [
      "m_limit <= div_quotient[5:0];", "a_limit_value"),
     ("plan_sum_three", "kpd_plan.sby", PLAN_LIMITS_RTL,
      " + {2'd0, cfg_n_cells[15:12]};", ";", "a_limit_request"),
+    ("llrbuf_publish_any", "kpd_llrbuf.sby", WINDOW_RTL,
+     "assign busy = valid_reg[push_ctx];", "assign busy = |valid_reg;", "a_publish_ready"),
+    ("llrbuf_cancel_kept", "kpd_llrbuf.sby", WINDOW_RTL,
+     "end else if (cancel_hit[entry] | pop_this) begin", "end else if (pop_this) begin",
+     "a_queue_live"),
+    ("llrbuf_cancel_holds", "kpd_llrbuf.sby", LLRBUF_RTL,
+     "assign act_accept = in_valid & cur_in_head & (cur_bound | free_any);",
+     "assign act_accept = in_valid & ~cancel_valid & cur_in_head & (cur_bound | free_any);",
+     "a_input_flows"),
 ]
 
 
@@ -279,6 +289,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=540)
     parser.add_argument("--only", choices=["proofs", "faults"])
     parser.add_argument("--prefix", default="", help="faults whose name starts with this")
+    parser.add_argument("--unit", choices=sorted({p[0] for p in PROOFS}),
+                        help="only the proofs of this harness and the faults named after it")
     parser.add_argument("--plant", metavar="FAULT", help="only write the faulty copy")
     parser.add_argument("--sim-plan", action="store_true",
                         help="plant every fault and print the simulator runs")
@@ -312,6 +324,8 @@ def main():
 
     if args.only != "faults":
         for name, sby, task, kind, props in PROOFS:
+            if args.unit and name != args.unit:
+                continue
             folder = build / "proofs"
             folder.mkdir(parents=True, exist_ok=True)
             sby_path = sby_with(sby, None, None, folder)
@@ -334,7 +348,8 @@ def main():
                 rows.append((label, kind, "fail" if why else "pass", f"{elapsed:.0f}"))
 
     if args.only != "proofs":
-        for fault in [f for f in FAULTS if f[0].startswith(args.prefix)]:
+        for fault in [f for f in FAULTS if f[0].startswith(args.prefix)
+                      and (not args.unit or f[0].startswith(args.unit + "_"))]:
             name, sby, product, _, _, expect = fault
             folder = build / "faults" / name
             copy = plant(fault, folder)
