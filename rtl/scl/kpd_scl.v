@@ -45,6 +45,8 @@ module kpd_scl #(
   localparam K_W = `KPD_K_W;
   localparam SEQ_W = `KPD_SEQ_W;
   localparam NMAX = `KPD_NMAX;
+  localparam CHAN_WORDS = NMAX / LANES;
+  localparam CHAN_WORD_W = $clog2(CHAN_WORDS);
   localparam KMAX = `KPD_KMAX;
   localparam PM_W = `KPD_PM_W;
   localparam ORDER_DEPTH_W = DEC_W + 1;
@@ -273,8 +275,8 @@ module kpd_scl #(
       end
 
       // channel words of the decoder's buffer
-      assign dec_chan_lo[decoder*WORD_W+:WORD_W] = all_llr[{own_buf, word_lo}*WORD_W+:WORD_W];
-      assign dec_chan_hi[decoder*WORD_W+:WORD_W] = all_llr[{own_buf, word_hi}*WORD_W+:WORD_W];
+      assign dec_chan_lo[decoder*WORD_W+:WORD_W] = all_llr[{own_buf, word_lo[CHAN_WORD_W-1:0]}*WORD_W+:WORD_W];
+      assign dec_chan_hi[decoder*WORD_W+:WORD_W] = all_llr[{own_buf, word_hi[CHAN_WORD_W-1:0]}*WORD_W+:WORD_W];
       assign dec_frozen[decoder*NMAX+:NMAX] = all_frozen[own_buf*NMAX+:NMAX];
 
       kpd_scl_dec u_dec (

@@ -42,18 +42,28 @@ module kpd_scl_llr (
   localparam MEM_STAGES = LEVELS - 1;
   localparam STAGE_W = `KPD_NLOG_W;
   localparam CHUNK_W = LEVELS - 1 - LANE_LOG;
+  localparam STAGE_SLOTS = 1 << (STAGE_W - 1);
 
   reg  [           PATHS*WORD_W-1:0] opa_reg;
   reg  [           PATHS*WORD_W-1:0] opb_reg;
   reg  [            PATHS*LANES-1:0] opu_reg;
   reg  [           PATHS*WORD_W-1:0] res_reg;
-  wire [MEM_STAGES*PATHS*WORD_W-1:0] stage_lo;
-  wire [MEM_STAGES*PATHS*WORD_W-1:0] stage_hi;
+  wire [STAGE_SLOTS*PATHS*WORD_W-1:0] stage_lo;
+  wire [STAGE_SLOTS*PATHS*WORD_W-1:0] stage_hi;
   wire [           PATHS*WORD_W-1:0] llr;
 
   genvar stage;
   genvar path;
   genvar level;
+
+  // Stage slots past the last memory stage read as zero, so that a build
+  // with a shorter code length never selects outside the array.
+  generate
+    if (STAGE_SLOTS > MEM_STAGES) begin : g_stage_pad
+      assign stage_lo[STAGE_SLOTS*PATHS*WORD_W-1:MEM_STAGES*PATHS*WORD_W] = {((STAGE_SLOTS - MEM_STAGES) * PATHS * WORD_W) {1'b0}};
+      assign stage_hi[STAGE_SLOTS*PATHS*WORD_W-1:MEM_STAGES*PATHS*WORD_W] = {((STAGE_SLOTS - MEM_STAGES) * PATHS * WORD_W) {1'b0}};
+    end
+  endgenerate
 
   // stage memories, stage t at index t - 1
   generate
