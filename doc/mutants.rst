@@ -169,7 +169,9 @@ The table is committed before any mutant is run. A row leaves it only when
 its mutant does not build or its line is gone, and a later draw (with a new
 seed) only appends rows. M16 left when the window queue of ``kpd_llrbuf``
 became one entry per context and its line (the cancelled flags of the old
-queue) was removed, so 29 rows remain. When a change above a row moves its unchanged text,
+queue) was removed, and a draw of one row with seed 20261221
+(``python3 dv/scripts/mutants.py draw --count 1 --seed 20261221``) added
+M31, so the table again holds 30 rows. When a change above a row moves its unchanged text,
 the run reports it as ``line gone`` with the new place (``now at line N``),
 and only the line number of the row is updated. ``run --record`` writes the outcomes into the status
 column and leaves waived and equivalent rows alone.
@@ -483,3 +485,13 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - test-crc
      - 20261220
      - killed by test-crc (test two_rntis failed)
+   * - M31
+     - ``rtl/cfg/kpd_cfg_apb.v``
+     - 172
+     - cfg
+     - control
+     - ``setup_error = ~reg_mapped | (s_apb_pwrite & (~reg_writable | reg_value_bad));``
+     - ``setup_error = ~reg_mapped | (s_apb_pwrite | (~reg_writable | reg_value_bad));``
+     - test-cfg
+     - 20261221
+     - not yet run
