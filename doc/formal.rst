@@ -329,7 +329,9 @@ cancel.
        buffer equal the harness record.
      - unbounded (abc pdr)
 
-All nine are proved together in 36 s (134 s while the machine was loaded). In a run without the helper,
+Its sby script makes undriven nets free before it maps the memories and
+optimizes, as the scheduler's does, so no undriven stand-in output is folded
+to a constant. All nine are proved together in 36 s (134 s while the machine was loaded). In a run without the helper,
 ``a_free_prompt`` was still undecided when the five-minute limit stopped it.
 The harness reads the binding strobe, ``free_buf``, the head registers, the
 buffer state and owner registers, the ``free_this`` strobes of ``g_alloc``,

@@ -204,7 +204,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b0} << start_cell) : {`KPD_CELLS{1'b0}};``
      - test-cfg
      - 20261220
-     - killed by test-cfg (assertion a_copy_keeps_commit)
+     - killed
    * - M02
      - ``rtl/plan/kpd_plan_hash.v``
      - 173
@@ -494,4 +494,4 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``setup_error = ~reg_mapped | (s_apb_pwrite | (~reg_writable | reg_value_bad));``
      - test-cfg
      - 20261221
-     - not yet run
+     - killed

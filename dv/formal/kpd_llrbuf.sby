@@ -14,6 +14,7 @@ fault: smtbmc yices
 [script]
 read_slang -D FORMAL -I common kpd_ram_sp_stub.sv kpd_fifo.v kpd_llrbuf_window.v kpd_llrbuf_gearbox.v kpd_llrbuf_bank.v kpd_llrbuf.v kpd_llrbuf_props.sv --top kpd_llrbuf_props
 prep -top kpd_llrbuf_props
+setundef -undriven -anyseq
 memory_map
 opt -full
 fault: chformal -remove c:h_tracked
