@@ -476,6 +476,12 @@ the RTL. Each one passes after its fix and is kept as ``top/regress_N``,
 and seeds 501 to 700 passed again with the fixes
 (``make -j2 regress SEEDS=200 SEED0=501``).
 
+On the release RTL, which adds the cancelled-window and planner fixes and
+the decoder's bounded reads, ``make -j2 regress SEEDS=500`` passed all 500
+seeds (4.5 s a seed on average and 44 s at most, on a loaded machine). That
+run was cut short by a full disk after 411 seeds, and the 89 seeds that had
+not finished were run again and passed.
+
 .. list-table:: Failing seeds
    :header-rows: 1
    :widths: 26 18 56

@@ -118,7 +118,7 @@ customer's target is in the third column.
 | Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | @BLS@ dB | 0.25 dB | `bler` |
 | The same gap to the project's own floating-point list-8 decoder | @BLP@ dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | @COV@ | 90 % | `coverage` |
-| Constrained-random regression | @REG@ | | `regress` |
+| Constrained-random regression, seeds 1 to 500 | 500 passed, 0 failed | every seed passes | `regress` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +16.2 ps; +5 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 70.5 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`) | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size) | every unit | `equiv` |
