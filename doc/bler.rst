@@ -108,7 +108,8 @@ Run with ``make bler`` (4,000 frames a point, 6 points a curve, 72,000
 frames in all, each decoded by both references, the model and the plain
 list model). It took 1,653 s with 2 workers on a machine that other jobs
 loaded to about twice its core count, and an earlier run with the same seed
-gave the same counts in 1,883 s. The noise is seeded, so the project
+gave the same counts in 1,883 s. A run on the release tree with 3 workers
+took 1,573 s and gave the same crossings to the third decimal. The noise is seeded, so the project
 reference and the model also give the same counts as before the Sionna
 reference was added.
 

@@ -110,15 +110,16 @@ customer's target is in the third column.
 
 | Figure | Result | Target | Target of `make` |
 |---|---|---|---|
-| Decode at N = 512, K = 164, first channel LLR to last path | @DEC@ cycles | 640 (design budget 560) | `perf-decoder` |
-| mu = 3 occasion, 20 decodes at N = 512, last result after the CORESET's last LLR | @OCC@ cycles | 7,600 | `perf-occasion` |
-| Four mu = 3 cells at their limits, 64 slots, skewed ticks, one window per cell and slot | @OCC1@ % of cycles with a decode in flight, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
-| The same with four windows per cell and slot | @OCC4@ %, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
-| Four simultaneous ticks with COMMIT to the last window published | @PLAN@ cycles | 4,000 | `perf-plan` |
-| Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | @BLS@ dB | 0.25 dB | `bler` |
-| The same gap to the project's own floating-point list-8 decoder | @BLP@ dB | 0.25 dB | `bler` |
-| Line and branch coverage of the RTL | @COV@ | 90 % | `coverage` |
+| Decode at N = 512, K = 164, first channel LLR to last path | 558 cycles | 640 (design budget 560) | `perf-decoder` |
+| mu = 3 occasion, 20 decodes at N = 512, last result after the CORESET's last LLR | 6,158 cycles | 7,600 | `perf-occasion` |
+| Four mu = 3 cells at their limits, 64 slots, skewed ticks, one window per cell and slot | 42.8 % of cycles with a decode in flight, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
+| The same with four windows per cell and slot | 50.3 %, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
+| Four simultaneous ticks with COMMIT to the last window published | 3,923 cycles | 4,000 | `perf-plan` |
+| Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | 0.014, 0.004, -0.012 dB | 0.25 dB | `bler` |
+| The same gap to the project's own floating-point list-8 decoder | 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
+| Line and branch coverage of the RTL | 99.7 % (1,023 of 1,026), 99.8 % (1,057 of 1,059) | 90 % | `coverage` |
 | Constrained-random regression, seeds 1 to 500 | 500 passed, 0 failed | every seed passes | `regress` |
+| `make check`, the set that CI runs | 857 passed, 0 failed, in 30 minutes on a loaded 8-core machine | every check passes | `check` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +16.2 ps; +5 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 70.5 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`) | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size) | every unit | `equiv` |
