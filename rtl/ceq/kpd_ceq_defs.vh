@@ -97,7 +97,7 @@
 `define KPD_CEQ_GOLD_NC          1600
 `define KPD_CEQ_REF_BITS         6
 `define KPD_CEQ_CINIT_W          31
-`define KPD_CEQ_DMRS_LATENCY     12
+`define KPD_CEQ_DMRS_LATENCY     10
 
 // estimator arithmetic
 `define KPD_CEQ_LS_W             16
