@@ -410,8 +410,8 @@ Requests that meet
      - The run finishes with the settings it started with. The copy waits
        for the slot boundary.
    * - A run of a cell whose noise update is pending
-     - The run's first beat waits, with ``tready`` low, until the update is
-       done.
+     - The run's first beat is taken and held at the input. ``tready`` stays
+       low from the next beat until the update is done.
    * - Two runs carrying the same PRB in one symbol of a cell
      - The first keeps it. The second drops its copy (OVERLAP) and its
        precoding unit ends there.

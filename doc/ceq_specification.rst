@@ -58,13 +58,14 @@ In a run that is not dropped, each beat is compared with what is expected:
   (any PRB at the run's first beat);
 - with a PRB in progress at group ``g``, group ``g + 1`` of the same PRB.
 
-The PRB must also belong to the CORESET: ``p >= first``, ``q = (p - first)
-div 6`` below 45 and bitmap bit ``q`` set. A beat that breaks any of these,
+The PRB must also belong to the CORESET: ``p <= 274``, ``p >= first``,
+``q = (p - first) div 6`` below 45 and bitmap bit ``q`` set. A beat that breaks any of these,
 or run end (or ``tlast``) on group 0 or 1, is a framing error. The PRB in
 progress is dropped and the run is closed at its last whole PRB. The rest of
 its beats, up to run end, are taken and dropped. A key change closes the run
-in the same way, and a key change on a run that had no framing error is
-itself a framing error. FRAMING counts at most once per run, and sets
+in the same way, and a key change on a run that is not dropped and had no
+framing error is itself a framing error. A dropped run counts only in
+DROPPED_RUNS. FRAMING counts at most once per run, and sets
 IRQ_STATUS.FRAMING.
 
 A PRB whose three groups arrived in order is whole. Each cell has a bitmap of
@@ -89,8 +90,9 @@ CORESET's first RB are the same whether bitmap holes are counted or not.
 
 The last released PRB before a new unit, and the last released PRB of a run,
 end their unit. ``kpd_ceq_in`` knows whether a PRB ends its unit only when
-the next PRB of the run is whole (or dropped, or the run ends), so it holds a
-whole PRB until then.
+the run's next PRB is released or the run closes, so it holds a released PRB
+until then. A copy in between does not end the hold, but it does end the
+unit, because the next released PRB is then not adjacent.
 
 DMRS RB index
 ~~~~~~~~~~~~~
@@ -221,11 +223,15 @@ The LLR scale is a mantissa ``M`` (16 bits, unsigned) and a shift ``e``
 (0 to 47), so that ``M 2^-(15 + e)`` is close to ``X / (256 sigma2)`` with
 ``X`` the cell's LLR_SCALE. With ``Q(e) = floor(X 2^(7 + e) / sigma2)``:
 
-- if ``X = 0``, ``M = 0`` and ``e = 0``;
+- if ``X = 0`` or ``sigma2 = 0`` (a cell that was never enabled), ``M = 0``
+  and ``e = 0``;
 - if ``Q(0) >= 2^15``, ``e = 0`` and ``M = min(Q(0), 65535)``;
 - otherwise ``e`` is the least value in 1 to 47 with ``Q(e) >= 2^15``, and
   ``M = Q(e)``;
 - if there is none, ``e = 47`` and ``M = Q(47)``.
+
+Because ``X >= 1`` and ``sigma2 < 2^32`` when the scale is not 0, ``e`` is
+never above 40 in practice. The equalizer takes every ``e`` up to 47.
 
 The scale is recomputed after every tracker update and after every COMMIT
 copy of the cell, from the active LLR_SCALE. Both divisions are exact floor
@@ -238,17 +244,24 @@ first.
 
 Each ``tlast`` beat and each copy is one request to the tracker of its cell,
 and the tracker answers each with one ``update_done`` pulse, in request
-order for the cell. ``kpd_ceq_in`` counts the requests of each cell that are
+order for the cell. In one cycle the samples come first, then a close, then a
+copy. One scale computation can answer several requests of a cell, each with
+its own pulse. ``kpd_ceq_in`` counts the requests of each cell that are
 not yet answered, and STATUS shows a cell's update as pending while that
 count is not 0.
 
 A run's LLRs use the scale in force when the run's first beat is taken:
 after every update started by an earlier ``tlast`` of the cell and every
-earlier copy. ``kpd_ceq_in`` enforces this by holding the first beat of a
-run of a cell while that cell's update or recompute is pending. The update
-after a ``tlast`` is done within 64 cycles of the ``tlast`` beat being taken,
-and a recompute after a copy within 32 cycles of the copy, so a symbol's
-first run waits at most 64 cycles, or 96 when a COMMIT copy lands on it.
+earlier copy. ``kpd_ceq_in`` holds the first beat of a run of a cell while
+that cell's update or recompute is pending, and takes the cell's ``M`` and
+``e`` as the beat leaves its wait. The scale then travels with every token
+of the run, so an update or copy that lands while the run is in the
+pipeline changes none of its LLRs. The tracker drives the new scale no
+later than the cycle of the ``update_done`` pulse that answers the request.
+The update after a ``tlast`` is done within 64 cycles of the ``tlast`` beat
+being taken, and a recompute after a copy within 32 cycles of the copy, so a
+symbol's first run waits at most 64 cycles, or 96 when a COMMIT copy lands
+on it.
 
 Equalizer
 ---------
@@ -296,8 +309,9 @@ Flow control and ordering
 The output FIFO has 128 beats. ``kpd_ceq_in`` holds a credit counter that
 starts at 128. It takes a beat only while the counter is at least 2, and
 reserves one credit for the beat, or two for a beat with ``tlast``. A beat
-that is dropped at the input returns its credits at once (a dropped ``tlast``
-beat keeps two for its close marker). Each released group carries its
+that is dropped at the input returns its credits a few cycles later, when the
+framing stage has decided (a dropped ``tlast`` beat keeps two for its close
+marker). Each released group carries its
 credits to the packer, and a close marker carries two. The packer returns
 credits as beats leave the FIFO, and at the end of each run (and after each
 close marker) it returns the credits that the run carried but did not use.
@@ -315,8 +329,10 @@ is the input order.
 The plan puts a fixed-latency pipeline right after ``kpd_ceq_in``. The
 estimator's look-ahead needs the next PRB of a unit, which may come any
 number of cycles later, so the one place where a group waits for data is
-the estimator's in-order queue. It is bounded (eight groups of look-ahead
-and the DMRS latency) and drains at one group a cycle.
+the estimator's in-order queue. Tokens reach it after a fixed delay equal to
+the DMRS latency, so a blocked head has at most three groups of its unit
+behind it, and the queue never holds more than five groups. It drains at one
+group a cycle.
 
 Budgets
 -------
@@ -418,6 +434,10 @@ A group token is valid for one cycle and there is no ready: the units after
      - in
      - 4
      - Noise update or recompute of cell ``c`` finished (pulse).
+   * - ``scale_mant``, ``scale_shift``
+     - in
+     - 4 x 16, 4 x 6
+     - ``M`` and ``e`` per cell, from ``kpd_ceq_noise``.
    * - ``credit_return``
      - in
      - 8
@@ -463,6 +483,11 @@ A group token is valid for one cycle and there is no ready: the units after
      - out
      - 2, 2
      - Run's antenna code and smoothing code ``W``.
+   * - ``grp_scale_mant``, ``grp_scale_shift``
+     - out
+     - 16, 6
+     - Run's ``M`` and ``e``, taken as its first beat leaves the input
+       register. A marker carries 0.
    * - ``grp_credit``
      - out
      - 2
@@ -531,9 +556,9 @@ A group token is valid for one cycle and there is no ready: the units after
      - out
      - 1
      - Flags passed on.
-   * - ``est_antennas``, ``est_credit``
+   * - ``est_antennas``, ``est_credit``, ``est_scale_mant``, ``est_scale_shift``
      - out
-     - 2, 2
+     - 2, 2, 16, 6
      - Passed on.
    * - ``est_payload``
      - out
@@ -556,7 +581,8 @@ A group token is valid for one cycle and there is no ready: the units after
      - out
      - 1
      - With ``noise_cell``: every sample released before the cell's ``tlast``
-       has been sent.
+       has been sent. It comes in the cycle of the samples of the token that
+       carries the close, and those samples belong to the closed sums.
 
 .. list-table:: ``kpd_ceq_noise``
    :header-rows: 1
@@ -607,11 +633,8 @@ A group token is valid for one cycle and there is no ready: the units after
    * - ``est_*``
      - in
      -
-     - From ``kpd_ceq_est``.
-   * - ``scale_mant``, ``scale_shift``
-     - in
-     - 4 x 16, 4 x 6
-     - Taken for the cell at each ``est_run_start`` and held for the run.
+     - From ``kpd_ceq_est``. Each token is scaled with its own
+       ``est_scale_mant`` and ``est_scale_shift``.
    * - ``eq_valid``, ``eq_marker``, ``eq_zero_valid``
      - out
      - 1

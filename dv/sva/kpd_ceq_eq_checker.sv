@@ -12,6 +12,7 @@ module kpd_ceq_eq_checker #(
     input logic [       `KPD_CEQ_PRB_W-1:0] est_prb,
     input logic [     `KPD_CEQ_GROUP_W-1:0] est_group,
     input logic                             est_tlast,
+    input logic [     `KPD_CEQ_SCALE_W-1:0] est_scale_mant,
     input logic                             eq_valid,
     input logic                             eq_marker,
     input logic [      `KPD_CEQ_CELL_W-1:0] eq_cell,
@@ -61,6 +62,13 @@ module kpd_ceq_eq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) eq_valid |-> llr_in_range)
   else $error("an LLR of -32 was sent");
 
+  // M = 0 gives LLRs of 0 and nothing saturated, whatever the token's z
+  a_zero_scale :
+  assert property (@(posedge clk) disable iff (!rst_n) age > LATENCY && eq_valid && $past(
+      est_scale_mant == '0, LATENCY
+  ) |-> eq_llr == '0 && ev_saturated == 3'd0)
+  else $error("LLRs from a token with M = 0");
+
   a_saturated_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     ev_saturated <= LLRS && ((eq_valid && !eq_marker) || ev_saturated == 3'd0))
@@ -84,6 +92,7 @@ bind kpd_ceq_eq kpd_ceq_eq_checker #(
     .est_prb          (est_prb),
     .est_group        (est_group),
     .est_tlast        (est_tlast),
+    .est_scale_mant   (est_scale_mant),
     .eq_valid         (eq_valid),
     .eq_marker        (eq_marker),
     .eq_cell          (eq_cell),

@@ -251,7 +251,7 @@ module kpd_ceq_est_queue_checker #(
 endmodule
 
 bind kpd_ceq_est kpd_ceq_est_checker #(
-    .ID_W(34)
+    .ID_W(INFO_W)
 ) u_est_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -264,13 +264,13 @@ bind kpd_ceq_est kpd_ceq_est_checker #(
     .grp_tlast     (grp_tlast),
     .grp_id        ({grp_marker, grp_zero_valid, grp_cell, grp_slot, grp_symbol, grp_prb,
                      grp_group, grp_run_start, grp_run_end, grp_adjacent, grp_tlast,
-                     grp_antennas, grp_credit}),
+                     grp_antennas, grp_credit, grp_scale_mant, grp_scale_shift}),
     .ref_valid     (ref_valid),
     .est_valid     (est_valid),
     .est_marker    (est_marker),
     .est_id        ({est_marker, est_zero_valid, est_cell, est_slot, est_symbol, est_prb,
                      est_group, est_run_start, est_run_end, est_adjacent, est_tlast,
-                     est_antennas, est_credit}),
+                     est_antennas, est_credit, est_scale_mant, est_scale_shift}),
     .noise_valid   (noise_valid),
     .noise_cell    (noise_cell),
     .noise_count   (noise_count),

@@ -18,11 +18,15 @@ module kpd_ceq_in_checker (
     input wire [       `KPD_CEQ_SYM_W-1:0] grp_symbol,
     input wire [       `KPD_CEQ_PRB_W-1:0] grp_prb,
     input wire [     `KPD_CEQ_GROUP_W-1:0] grp_group,
+    input wire                             grp_run_start,
     input wire                             grp_tlast,
     input wire [    `KPD_CEQ_CREDIT_W-1:0] grp_credit,
+    input wire [     `KPD_CEQ_SCALE_W-1:0] grp_scale_mant,
+    input wire [     `KPD_CEQ_SHIFT_W-1:0] grp_scale_shift,
     input wire                             dmrs_req_valid,
     input wire [`KPD_CEQ_CREDIT_CNT_W-1:0] credit,
     input wire                             first_wait,
+    input wire                             first_go,
     input wire                             first_valid,
     input wire [      `KPD_CEQ_CELL_W-1:0] first_cell,
     input wire                             ring_write,
@@ -134,6 +138,28 @@ module kpd_ceq_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       dmrs_req_valid == (grp_valid && !grp_marker && grp_group == 2'd0));
 
+  // one scale for every token of a run, and none on a marker
+  localparam SCALE_ALL_W = `KPD_CEQ_SCALE_W + `KPD_CEQ_SHIFT_W;
+
+  wire [SCALE_ALL_W-1:0] grp_scale = {grp_scale_mant, grp_scale_shift};
+  reg  [SCALE_ALL_W-1:0] run_scale_reg;
+
+  always @(posedge clk) begin
+    if (grp_valid && !grp_marker) run_scale_reg <= grp_scale;
+  end
+
+  a_scale_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_valid && grp_marker |-> grp_scale == {SCALE_ALL_W{1'b0}});
+
+  a_scale_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_valid && !grp_marker && !grp_run_start |-> grp_scale == run_scale_reg);
+
+  // the scale is taken as the first beat leaves, with every request answered
+  a_scale_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) first_go |-> !update_pending[first_cell]);
+
   // credit counter
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_FULL);
@@ -187,11 +213,15 @@ bind kpd_ceq_in kpd_ceq_in_checker u_in_checker (
     .grp_symbol      (grp_symbol),
     .grp_prb         (grp_prb),
     .grp_group       (grp_group),
+    .grp_run_start   (grp_run_start),
     .grp_tlast       (grp_tlast),
     .grp_credit      (grp_credit),
+    .grp_scale_mant  (grp_scale_mant),
+    .grp_scale_shift (grp_scale_shift),
     .dmrs_req_valid  (dmrs_req_valid),
     .credit          (u_entry.credit_reg),
     .first_wait      (u_entry.s0_wait),
+    .first_go        (u_entry.s0_go & u_entry.s0_first_reg),
     .first_valid     (u_entry.s0_valid_reg & u_entry.s0_first_reg),
     .first_cell      (u_entry.s0_cell_reg),
     .ring_write      (u_out.ring_write),

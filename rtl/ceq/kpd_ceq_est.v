@@ -29,6 +29,8 @@ module kpd_ceq_est (
     input  wire [                    1:0] grp_antennas,
     input  wire [                    1:0] grp_width,
     input  wire [  `KPD_CEQ_CREDIT_W-1:0] grp_credit,
+    input  wire [   `KPD_CEQ_SCALE_W-1:0] grp_scale_mant,
+    input  wire [   `KPD_CEQ_SHIFT_W-1:0] grp_scale_shift,
     input  wire                           ref_valid,
     input  wire [  `KPD_CEQ_REF_BITS-1:0] ref_bits,
     output wire                           est_valid,
@@ -45,6 +47,8 @@ module kpd_ceq_est (
     output wire                           est_tlast,
     output wire [                    1:0] est_antennas,
     output wire [  `KPD_CEQ_CREDIT_W-1:0] est_credit,
+    output wire [   `KPD_CEQ_SCALE_W-1:0] est_scale_mant,
+    output wire [   `KPD_CEQ_SHIFT_W-1:0] est_scale_shift,
     output wire [ `KPD_CEQ_PAYLOAD_W-1:0] est_payload,
     output wire [ `KPD_CEQ_PAYLOAD_W-1:0] est_channel,
     output wire                           noise_valid,
@@ -56,50 +60,55 @@ module kpd_ceq_est (
 
   // fields that ride along with a token
   localparam INFO_W = 1 + 1 + `KPD_CEQ_CELL_W + `KPD_CEQ_SLOT_W + `KPD_CEQ_SYM_W +
-      `KPD_CEQ_PRB_W + `KPD_CEQ_GROUP_W + 1 + 1 + 1 + 1 + 2 + `KPD_CEQ_CREDIT_W;
+      `KPD_CEQ_PRB_W + `KPD_CEQ_GROUP_W + 1 + 1 + 1 + 1 + 2 + `KPD_CEQ_CREDIT_W +
+      `KPD_CEQ_SCALE_W + `KPD_CEQ_SHIFT_W;
   localparam LS_ALL_W = `KPD_CEQ_ANTENNAS * `KPD_CEQ_RE_W;
+  // sums of eight byte products, high, cross and low, of the noise samples
+  localparam NOISE_PART_W = `KPD_CEQ_LS_W + 3;
 
-  wire [             INFO_W-1:0] grp_info;
+  wire [            INFO_W-1:0] grp_info;
 
   // aligned tokens with their LS values
-  wire                           ls_valid;
-  wire                           ls_marker;
-  wire                           ls_unit_start;
-  wire                           ls_unit_end;
-  wire [                    1:0] ls_width;
-  wire [             INFO_W-1:0] ls_info;
-  wire [           LS_ALL_W-1:0] ls_dmrs;
-  wire [ `KPD_CEQ_PAYLOAD_W-1:0] ls_payload;
+  wire                          ls_valid;
+  wire                          ls_marker;
+  wire                          ls_unit_start;
+  wire                          ls_unit_end;
+  wire [                   1:0] ls_width;
+  wire [            INFO_W-1:0] ls_info;
+  wire [          LS_ALL_W-1:0] ls_dmrs;
+  wire [`KPD_CEQ_PAYLOAD_W-1:0] ls_payload;
 
   // released window
-  wire                           win_valid;
-  wire                           win_marker;
-  wire [             INFO_W-1:0] win_info;
-  wire [ `KPD_CEQ_PAYLOAD_W-1:0] win_payload;
-  wire [         8*LS_ALL_W-1:0] win_ls;
-  wire [                    7:0] win_mask_cur;
-  wire [                    7:0] win_mask_next;
-  wire [                    2:0] win_count_cur;
-  wire [                    2:0] win_count_next;
-  wire                           win_first;
-  wire                           win_last;
-  wire                           win_sample;
+  wire                          win_valid;
+  wire                          win_marker;
+  wire [            INFO_W-1:0] win_info;
+  wire [`KPD_CEQ_PAYLOAD_W-1:0] win_payload;
+  wire [        8*LS_ALL_W-1:0] win_ls;
+  wire [                   7:0] win_mask_cur;
+  wire [                   7:0] win_mask_next;
+  wire [                   2:0] win_count_cur;
+  wire [                   2:0] win_count_next;
+  wire                          win_first;
+  wire                          win_last;
+  wire                          win_sample;
 
   // smoothed estimates
-  wire                           h_valid;
-  wire                           h_marker;
-  wire [             INFO_W-1:0] h_info;
-  wire [ `KPD_CEQ_PAYLOAD_W-1:0] h_payload;
-  wire [           LS_ALL_W-1:0] h_cur;
-  wire [           LS_ALL_W-1:0] h_next;
-  wire                           h_first;
-  wire                           h_last;
-  wire                           h_sample;
-  wire [`KPD_CEQ_GROUP_SQ_W-1:0] h_noise;
+  wire                          h_valid;
+  wire                          h_marker;
+  wire [            INFO_W-1:0] h_info;
+  wire [`KPD_CEQ_PAYLOAD_W-1:0] h_payload;
+  wire [          LS_ALL_W-1:0] h_cur;
+  wire [          LS_ALL_W-1:0] h_next;
+  wire                          h_first;
+  wire                          h_last;
+  wire                          h_sample;
+  wire [      NOISE_PART_W-1:0] h_noise_high;
+  wire [      NOISE_PART_W-1:0] h_noise_cross;
+  wire [      NOISE_PART_W-1:0] h_noise_low;
 
   // output stage
-  wire [             INFO_W-1:0] out_info;
-  wire                           out_sample;
+  wire [            INFO_W-1:0] out_info;
+  wire                          out_sample;
 
   assign grp_info = {
     grp_marker,
@@ -114,7 +123,9 @@ module kpd_ceq_est (
     grp_adjacent,
     grp_tlast,
     grp_antennas,
-    grp_credit
+    grp_credit,
+    grp_scale_mant,
+    grp_scale_shift
   };
 
   kpd_ceq_est_ls #(
@@ -171,7 +182,8 @@ module kpd_ceq_est (
   );
 
   kpd_ceq_est_smooth #(
-      .INFO_W(INFO_W)
+      .INFO_W      (INFO_W),
+      .NOISE_PART_W(NOISE_PART_W)
   ) u_smooth (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -196,35 +208,40 @@ module kpd_ceq_est (
       .h_first       (h_first),
       .h_last        (h_last),
       .h_sample      (h_sample),
-      .h_noise       (h_noise)
+      .h_noise_high  (h_noise_high),
+      .h_noise_cross (h_noise_cross),
+      .h_noise_low   (h_noise_low)
   );
 
   kpd_ceq_est_interp #(
-      .INFO_W(INFO_W)
+      .INFO_W      (INFO_W),
+      .NOISE_PART_W(NOISE_PART_W)
   ) u_interp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .h_valid    (h_valid),
-      .h_marker   (h_marker),
-      .h_info     (h_info),
-      .h_payload  (h_payload),
-      .h_cur      (h_cur),
-      .h_next     (h_next),
-      .h_first    (h_first),
-      .h_last     (h_last),
-      .h_sample   (h_sample),
-      .h_noise    (h_noise),
-      .out_valid  (est_valid),
-      .out_info   (out_info),
-      .out_payload(est_payload),
-      .out_channel(est_channel),
-      .out_sample (out_sample),
-      .out_noise  (noise_sum)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .h_valid      (h_valid),
+      .h_marker     (h_marker),
+      .h_info       (h_info),
+      .h_payload    (h_payload),
+      .h_cur        (h_cur),
+      .h_next       (h_next),
+      .h_first      (h_first),
+      .h_last       (h_last),
+      .h_sample     (h_sample),
+      .h_noise_high (h_noise_high),
+      .h_noise_cross(h_noise_cross),
+      .h_noise_low  (h_noise_low),
+      .out_valid    (est_valid),
+      .out_info     (out_info),
+      .out_payload  (est_payload),
+      .out_channel  (est_channel),
+      .out_sample   (out_sample),
+      .out_noise    (noise_sum)
   );
 
   assign {est_marker, est_zero_valid, est_cell, est_slot, est_symbol, est_prb, est_group,
-          est_run_start, est_run_end, est_adjacent, est_tlast, est_antennas, est_credit} =
-      out_info;
+          est_run_start, est_run_end, est_adjacent, est_tlast, est_antennas, est_credit,
+          est_scale_mant, est_scale_shift} = out_info;
 
   // noise samples of every antenna in use, with the token
   assign noise_valid = est_valid && out_sample;

@@ -6,7 +6,8 @@
 `include "kpd_ceq_defs.vh"
 
 module kpd_ceq_est_interp #(
-    parameter INFO_W = 34
+    parameter INFO_W = 34,
+    parameter NOISE_PART_W = 19
 ) (
     input  wire                                       clk,
     input  wire                                       rst_n,
@@ -19,7 +20,9 @@ module kpd_ceq_est_interp #(
     input  wire                                       h_first,
     input  wire                                       h_last,
     input  wire                                       h_sample,
-    input  wire [            `KPD_CEQ_GROUP_SQ_W-1:0] h_noise,
+    input  wire [                   NOISE_PART_W-1:0] h_noise_high,
+    input  wire [                   NOISE_PART_W-1:0] h_noise_cross,
+    input  wire [                   NOISE_PART_W-1:0] h_noise_low,
     output reg                                        out_valid,
     output reg  [                         INFO_W-1:0] out_info,
     output reg  [             `KPD_CEQ_PAYLOAD_W-1:0] out_payload,
@@ -33,22 +36,32 @@ module kpd_ceq_est_interp #(
   localparam ACC_W = LS_W + 3;
   localparam LANE_W = `KPD_CEQ_RE_W;
   localparam PAYLOAD_RES = `KPD_CEQ_PAYLOAD_RES;
+  localparam NOISE_W = `KPD_CEQ_GROUP_SQ_W;
+  localparam BYTE_W = LS_W / 2;
 
-  reg        [`KPD_CEQ_ANTENNAS*`KPD_CEQ_RE_W-1:0] h_prev_reg;
-  reg        [             `KPD_CEQ_PAYLOAD_W-1:0] channel;
-  reg signed [                          ACC_W-1:0] h_p;
-  reg signed [                          ACC_W-1:0] h_c;
-  reg signed [                          ACC_W-1:0] h_n;
+  // noise of the group from its byte sums, (high << 16) + (cross << 9) + low
+  wire [NOISE_W-1:0] noise_high = {h_noise_high, {(2 * BYTE_W) {1'b0}}};
+  wire [NOISE_W-1:0] noise_cross = {
+    {(NOISE_W - NOISE_PART_W - BYTE_W - 1) {1'b0}}, h_noise_cross, {(BYTE_W + 1) {1'b0}}
+  };
+  wire [NOISE_W-1:0] noise_low = {{(NOISE_W - NOISE_PART_W) {1'b0}}, h_noise_low};
+  wire [NOISE_W-1:0] noise = noise_high + noise_cross + noise_low;
+
+  reg [`KPD_CEQ_ANTENNAS*`KPD_CEQ_RE_W-1:0] h_prev_reg;
+  reg [`KPD_CEQ_PAYLOAD_W-1:0] channel;
+  reg signed [ACC_W-1:0] h_p;
+  reg signed [ACC_W-1:0] h_c;
+  reg signed [ACC_W-1:0] h_n;
   // A weighted mean of 16-bit values fits 16 bits, so the guard bits of the
   // results are never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [                          ACC_W-1:0] re0;
-  reg signed [                          ACC_W-1:0] re2;
-  reg signed [                          ACC_W-1:0] re3;
+  reg signed [ACC_W-1:0] re0;
+  reg signed [ACC_W-1:0] re2;
+  reg signed [ACC_W-1:0] re3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer                                          part;
-  integer                                          lane;
+  integer part;
+  integer lane;
 
   // part p is I (even) or Q (odd) of antenna p / 2
   always @* begin
@@ -90,7 +103,7 @@ module kpd_ceq_est_interp #(
       out_payload <= h_payload;
       out_channel <= channel;
       out_sample  <= h_sample;
-      out_noise   <= h_noise;
+      out_noise   <= noise;
     end
   end
 

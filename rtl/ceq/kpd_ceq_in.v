@@ -22,6 +22,8 @@ module kpd_ceq_in (
     input  wire [                    `KPD_CEQ_CELLS-1:0] commit_pending,
     output wire [                    `KPD_CEQ_CELLS-1:0] commit_take,
     input  wire [                    `KPD_CEQ_CELLS-1:0] update_done,
+    input  wire [   `KPD_CEQ_CELLS*`KPD_CEQ_SCALE_W-1:0] scale_mant,
+    input  wire [   `KPD_CEQ_CELLS*`KPD_CEQ_SHIFT_W-1:0] scale_shift,
     input  wire [             `KPD_CEQ_CREDIT_CNT_W-1:0] credit_return,
     output wire                                          grp_valid,
     output wire                                          grp_marker,
@@ -40,6 +42,8 @@ module kpd_ceq_in (
     output wire                                          grp_tlast,
     output wire [                                   1:0] grp_antennas,
     output wire [                                   1:0] grp_width,
+    output wire [                  `KPD_CEQ_SCALE_W-1:0] grp_scale_mant,
+    output wire [                  `KPD_CEQ_SHIFT_W-1:0] grp_scale_shift,
     output wire [                 `KPD_CEQ_CREDIT_W-1:0] grp_credit,
     output wire                                          dmrs_req_valid,
     output wire [                   `KPD_CEQ_SLOT_W-1:0] dmrs_req_slot,
@@ -142,6 +146,8 @@ module kpd_ceq_in (
   wire [     `KPD_CEQ_NID_W-1:0] f_nid;
   wire [                    1:0] f_antennas;
   wire [                    1:0] f_width;
+  wire [   `KPD_CEQ_SCALE_W-1:0] f_scale_mant;
+  wire [   `KPD_CEQ_SHIFT_W-1:0] f_scale_shift;
 
   kpd_ceq_in_check u_check (
       .clk           (clk),
@@ -149,6 +155,8 @@ module kpd_ceq_in (
       .ctrl_enable   (ctrl_enable),
       .cell_active   (cell_active),
       .desc_active   (desc_active),
+      .scale_mant    (scale_mant),
+      .scale_shift   (scale_shift),
       .s0_go         (s0_go),
       .s0_data       (s0_data),
       .s0_cell       (s0_cell),
@@ -186,39 +194,43 @@ module kpd_ceq_in (
       .f_drop        (f_drop),
       .f_nid         (f_nid),
       .f_antennas    (f_antennas),
-      .f_width       (f_width)
+      .f_width       (f_width),
+      .f_scale_mant  (f_scale_mant),
+      .f_scale_shift (f_scale_shift)
   );
 
   // framing stage and release queue
-  wire                       ring_write;
-  wire [                1:0] ring_unwind;
-  wire                       map_set;
-  wire                       map_start_clear;
-  wire                       map_last_clear;
-  wire                       find_valid;
-  wire [        QUEUE_W-1:0] find_tag;
-  wire                       found_valid;
-  wire [        QUEUE_W-1:0] found_tag;
-  wire                       found_zero_valid;
-  wire [ `KPD_CEQ_PRB_W-1:0] found_prb;
-  wire                       head_valid;
-  wire                       head_pop;
-  wire                       head_marker;
-  wire                       head_zero_valid;
-  wire [`KPD_CEQ_CELL_W-1:0] head_cell;
-  wire [`KPD_CEQ_SLOT_W-1:0] head_slot;
-  wire [ `KPD_CEQ_SYM_W-1:0] head_symbol;
-  wire [ `KPD_CEQ_PRB_W-1:0] head_prb;
-  wire                       head_run_start;
-  wire                       head_unit_start;
-  wire                       head_unit_end;
-  wire                       head_run_end;
-  wire                       head_adjacent;
-  wire                       head_tlast;
-  wire [                1:0] head_antennas;
-  wire [                1:0] head_width;
-  wire [ `KPD_CEQ_NID_W-1:0] head_nid;
-  wire [  `KPD_CEQ_RB_W-1:0] head_rb;
+  wire                        ring_write;
+  wire [                 1:0] ring_unwind;
+  wire                        map_set;
+  wire                        map_start_clear;
+  wire                        map_last_clear;
+  wire                        find_valid;
+  wire [         QUEUE_W-1:0] find_tag;
+  wire                        found_valid;
+  wire [         QUEUE_W-1:0] found_tag;
+  wire                        found_zero_valid;
+  wire [  `KPD_CEQ_PRB_W-1:0] found_prb;
+  wire                        head_valid;
+  wire                        head_pop;
+  wire                        head_marker;
+  wire                        head_zero_valid;
+  wire [ `KPD_CEQ_CELL_W-1:0] head_cell;
+  wire [ `KPD_CEQ_SLOT_W-1:0] head_slot;
+  wire [  `KPD_CEQ_SYM_W-1:0] head_symbol;
+  wire [  `KPD_CEQ_PRB_W-1:0] head_prb;
+  wire                        head_run_start;
+  wire                        head_unit_start;
+  wire                        head_unit_end;
+  wire                        head_run_end;
+  wire                        head_adjacent;
+  wire                        head_tlast;
+  wire [                 1:0] head_antennas;
+  wire [                 1:0] head_width;
+  wire [`KPD_CEQ_SCALE_W-1:0] head_scale_mant;
+  wire [`KPD_CEQ_SHIFT_W-1:0] head_scale_shift;
+  wire [  `KPD_CEQ_NID_W-1:0] head_nid;
+  wire [   `KPD_CEQ_RB_W-1:0] head_rb;
 
   kpd_ceq_in_frame #(
       .QUEUE_W(QUEUE_W)
@@ -245,6 +257,8 @@ module kpd_ceq_in (
       .f_nid           (f_nid),
       .f_antennas      (f_antennas),
       .f_width         (f_width),
+      .f_scale_mant    (f_scale_mant),
+      .f_scale_shift   (f_scale_shift),
       .ring_write      (ring_write),
       .ring_unwind     (ring_unwind),
       .drop_credit     (drop_credit),
@@ -273,6 +287,8 @@ module kpd_ceq_in (
       .head_tlast      (head_tlast),
       .head_antennas   (head_antennas),
       .head_width      (head_width),
+      .head_scale_mant (head_scale_mant),
+      .head_scale_shift(head_scale_shift),
       .head_nid        (head_nid),
       .head_rb         (head_rb),
       .ev_dropped      (ev_dropped),
@@ -307,52 +323,56 @@ module kpd_ceq_in (
   kpd_ceq_in_out #(
       .RING_W(RING_W)
   ) u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ring_write     (ring_write),
-      .ring_unwind    (ring_unwind),
-      .ring_data      (f_data),
-      .head_valid     (head_valid),
-      .head_pop       (head_pop),
-      .head_marker    (head_marker),
-      .head_zero_valid(head_zero_valid),
-      .head_cell      (head_cell),
-      .head_slot      (head_slot),
-      .head_symbol    (head_symbol),
-      .head_prb       (head_prb),
-      .head_run_start (head_run_start),
-      .head_unit_start(head_unit_start),
-      .head_unit_end  (head_unit_end),
-      .head_run_end   (head_run_end),
-      .head_adjacent  (head_adjacent),
-      .head_tlast     (head_tlast),
-      .head_antennas  (head_antennas),
-      .head_width     (head_width),
-      .head_nid       (head_nid),
-      .head_rb        (head_rb),
-      .grp_valid      (grp_valid),
-      .grp_marker     (grp_marker),
-      .grp_zero_valid (grp_zero_valid),
-      .grp_cell       (grp_cell),
-      .grp_slot       (grp_slot),
-      .grp_symbol     (grp_symbol),
-      .grp_prb        (grp_prb),
-      .grp_group      (grp_group),
-      .grp_data       (grp_data),
-      .grp_run_start  (grp_run_start),
-      .grp_unit_start (grp_unit_start),
-      .grp_unit_end   (grp_unit_end),
-      .grp_run_end    (grp_run_end),
-      .grp_adjacent   (grp_adjacent),
-      .grp_tlast      (grp_tlast),
-      .grp_antennas   (grp_antennas),
-      .grp_width      (grp_width),
-      .grp_credit     (grp_credit),
-      .dmrs_req_valid (dmrs_req_valid),
-      .dmrs_req_slot  (dmrs_req_slot),
-      .dmrs_req_symbol(dmrs_req_symbol),
-      .dmrs_req_nid   (dmrs_req_nid),
-      .dmrs_req_rb    (dmrs_req_rb)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_write      (ring_write),
+      .ring_unwind     (ring_unwind),
+      .ring_data       (f_data),
+      .head_valid      (head_valid),
+      .head_pop        (head_pop),
+      .head_marker     (head_marker),
+      .head_zero_valid (head_zero_valid),
+      .head_cell       (head_cell),
+      .head_slot       (head_slot),
+      .head_symbol     (head_symbol),
+      .head_prb        (head_prb),
+      .head_run_start  (head_run_start),
+      .head_unit_start (head_unit_start),
+      .head_unit_end   (head_unit_end),
+      .head_run_end    (head_run_end),
+      .head_adjacent   (head_adjacent),
+      .head_tlast      (head_tlast),
+      .head_antennas   (head_antennas),
+      .head_width      (head_width),
+      .head_scale_mant (head_scale_mant),
+      .head_scale_shift(head_scale_shift),
+      .head_nid        (head_nid),
+      .head_rb         (head_rb),
+      .grp_valid       (grp_valid),
+      .grp_marker      (grp_marker),
+      .grp_zero_valid  (grp_zero_valid),
+      .grp_cell        (grp_cell),
+      .grp_slot        (grp_slot),
+      .grp_symbol      (grp_symbol),
+      .grp_prb         (grp_prb),
+      .grp_group       (grp_group),
+      .grp_data        (grp_data),
+      .grp_run_start   (grp_run_start),
+      .grp_unit_start  (grp_unit_start),
+      .grp_unit_end    (grp_unit_end),
+      .grp_run_end     (grp_run_end),
+      .grp_adjacent    (grp_adjacent),
+      .grp_tlast       (grp_tlast),
+      .grp_antennas    (grp_antennas),
+      .grp_width       (grp_width),
+      .grp_scale_mant  (grp_scale_mant),
+      .grp_scale_shift (grp_scale_shift),
+      .grp_credit      (grp_credit),
+      .dmrs_req_valid  (dmrs_req_valid),
+      .dmrs_req_slot   (dmrs_req_slot),
+      .dmrs_req_symbol (dmrs_req_symbol),
+      .dmrs_req_nid    (dmrs_req_nid),
+      .dmrs_req_rb     (dmrs_req_rb)
   );
 
 endmodule

@@ -61,10 +61,13 @@ module kpd_ceq_in_bitmap #(
   // Only the clears of the framing stage are forwarded. A bit that the
   // framing stage sets in this cycle belongs to a PRB two beats older than
   // the one read, which is never the same PRB of a whole run.
-  wire [NPRB-1:0] read_map = map_reg[read_cell];
+  // The map is read padded with zeros to every PRB index, so a PRB past the
+  // carrier reads as clear.
+  localparam READ_W = 1 << PRB_W;
 
-  assign read_bit = (read_prb < NPRB[PRB_W-1:0]) & read_map[read_prb] &
-      ~((last_clear | start_clear) & (clear_cell == read_cell));
+  wire [READ_W-1:0] read_map = {{(READ_W - NPRB) {1'b0}}, map_reg[read_cell]};
+
+  assign read_bit = read_map[read_prb] & ~((last_clear | start_clear) & (clear_cell == read_cell));
 
   // finder stage 1: lowest clear bit of every chunk
   wire [PAD_W-1:0] find_map = {{(PAD_W - NPRB) {1'b1}}, map_reg[clear_cell] & {NPRB{~start_clear}}};

@@ -1,11 +1,12 @@
 // Descriptor pick and per-beat checks of kpd_ceq_in, two stages ahead of the framing stage
 //
-// The first beat of a run picks its descriptor and cell settings out of the
-// active banks as it leaves the input register, so the run sees any copy
-// that its own first beat triggered. The next stage forms the PRB offset in
-// the CORESET, the DMRS RB index and the bitmap read of the copy check, and
-// the one after it the CORESET membership and the bundle start. Every stage
-// keeps the run settings it needs and loads them with the run's first beat.
+// The first beat of a run picks its descriptor, cell settings and LLR scale
+// as it leaves the input register, so the run sees any copy that its own
+// first beat triggered and every noise update before it. The next stage
+// forms the PRB offset in the CORESET, the DMRS RB index and the bitmap read
+// of the copy check, and the one after it the CORESET membership and the
+// bundle start. Every stage keeps the run settings it needs and loads them
+// with the run's first beat.
 `include "kpd_ceq_defs.vh"
 
 module kpd_ceq_in_check (
@@ -14,6 +15,8 @@ module kpd_ceq_in_check (
     input  wire                                          ctrl_enable,
     input  wire [`KPD_CEQ_CELLS*`KPD_CEQ_CELL_CFG_W-1:0] cell_active,
     input  wire [    `KPD_CEQ_DESCS*`KPD_CEQ_DESC_W-1:0] desc_active,
+    input  wire [   `KPD_CEQ_CELLS*`KPD_CEQ_SCALE_W-1:0] scale_mant,
+    input  wire [   `KPD_CEQ_CELLS*`KPD_CEQ_SHIFT_W-1:0] scale_shift,
     input  wire                                          s0_go,
     input  wire [               `KPD_CEQ_RE_TDATA_W-1:0] s0_data,
     input  wire [                   `KPD_CEQ_CELL_W-1:0] s0_cell,
@@ -51,7 +54,9 @@ module kpd_ceq_in_check (
     output wire                                          f_drop,
     output wire [                    `KPD_CEQ_NID_W-1:0] f_nid,
     output wire [                                   1:0] f_antennas,
-    output wire [                                   1:0] f_width
+    output wire [                                   1:0] f_width,
+    output wire [                  `KPD_CEQ_SCALE_W-1:0] f_scale_mant,
+    output wire [                  `KPD_CEQ_SHIFT_W-1:0] f_scale_shift
 );
 
   localparam CELLS = `KPD_CEQ_CELLS;
@@ -68,12 +73,15 @@ module kpd_ceq_in_check (
   localparam NID_W = `KPD_CEQ_NID_W;
   localparam BWP_W = `KPD_CEQ_BWP_START_W;
   localparam RB_W = `KPD_CEQ_RB_W;
+  localparam SCALE_W = `KPD_CEQ_SCALE_W;
+  localparam SHIFT_W = `KPD_CEQ_SHIFT_W;
   localparam CELL_DESCS_W = CORESETS * DESC_W;
   localparam OFFSET_W = PRB_W + 1;
   localparam RB_GROUP = 6;
   localparam SPAN = BITMAP_W * RB_GROUP;
   localparam [PRB_W-1:0] PRB_LAST = `KPD_CEQ_NPRB - 1;
   localparam [OFFSET_W-1:0] SPAN_END = SPAN;
+  localparam SPAN_READ = 1 << PRB_W;
 
   // bundle width codes
   localparam [1:0] BUNDLE_1 = 2'd0;
@@ -88,15 +96,21 @@ module kpd_ceq_in_check (
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [       CFG_W-1:0] cfg_pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg     [     SCALE_W-1:0] mant_pick;
+  reg     [     SHIFT_W-1:0] shift_pick;
   integer                    index;
 
   always @(*) begin
     cell_descs = {CELL_DESCS_W{1'b0}};
     cfg_pick   = {CFG_W{1'b0}};
+    mant_pick  = {SCALE_W{1'b0}};
+    shift_pick = {SHIFT_W{1'b0}};
     for (index = 0; index < CELLS; index = index + 1) begin
       if (s0_cell == index[CELL_W-1:0]) begin
         cell_descs = desc_active[index*CELL_DESCS_W+:CELL_DESCS_W];
         cfg_pick   = cell_active[index*CFG_W+:CFG_W];
+        mant_pick  = scale_mant[index*SCALE_W+:SCALE_W];
+        shift_pick = scale_shift[index*SHIFT_W+:SHIFT_W];
       end
     end
     desc_pick = {DESC_W{1'b0}};
@@ -119,6 +133,8 @@ module kpd_ceq_in_check (
   reg [   PRB_W-1:0] r1_first_reg;
   reg [BITMAP_W-1:0] r1_bitmap_reg;
   reg [         1:0] r1_antennas_reg;
+  reg [ SCALE_W-1:0] r1_mant_reg;
+  reg [ SHIFT_W-1:0] r1_shift_reg;
 
   // stage 1: beat
   reg                s1_valid_reg;
@@ -155,6 +171,8 @@ module kpd_ceq_in_check (
       r1_first_reg    <= desc_pick[`KPD_CEQ_D_FIRST_PRB];
       r1_bitmap_reg   <= desc_pick[`KPD_CEQ_D_BITMAP];
       r1_antennas_reg <= cfg_pick[`KPD_CEQ_C_ANTENNAS];
+      r1_mant_reg     <= mant_pick;
+      r1_shift_reg    <= shift_pick;
     end
   end
 
@@ -213,6 +231,8 @@ module kpd_ceq_in_check (
   reg [   NID_W-1:0] r2_nid_reg;
   reg [         1:0] r2_antennas_reg;
   reg [         1:0] r2_width_reg;
+  reg [ SCALE_W-1:0] r2_mant_reg;
+  reg [ SHIFT_W-1:0] r2_shift_reg;
 
   // stage 2: beat
   reg                s2_valid_reg;
@@ -247,6 +267,8 @@ module kpd_ceq_in_check (
       r2_nid_reg      <= r1_nid_reg;
       r2_antennas_reg <= r1_antennas_reg;
       r2_width_reg    <= r1_width_reg;
+      r2_mant_reg     <= r1_mant_reg;
+      r2_shift_reg    <= r1_shift_reg;
     end
   end
 
@@ -277,7 +299,11 @@ module kpd_ceq_in_check (
   end
 
   // stage 2: membership through the bitmap spread to one bit per RB of the span
-  wire [SPAN-1:0] span_map;
+  // The spread map is padded with zeros to every offset value, so a read
+  // past the span gives a defined clear bit.
+  wire [SPAN_READ-1:0] span_map;
+
+  assign span_map[SPAN_READ-1:SPAN] = {(SPAN_READ - SPAN) {1'b0}};
 
   genvar rb;
   generate
@@ -326,6 +352,8 @@ module kpd_ceq_in_check (
   reg [  NID_W-1:0] r3_nid_reg;
   reg [        1:0] r3_antennas_reg;
   reg [        1:0] r3_width_reg;
+  reg [SCALE_W-1:0] r3_mant_reg;
+  reg [SHIFT_W-1:0] r3_shift_reg;
 
   // framing stage: beat
   reg               f_valid_reg;
@@ -356,6 +384,8 @@ module kpd_ceq_in_check (
       r3_nid_reg      <= r2_nid_reg;
       r3_antennas_reg <= r2_antennas_reg;
       r3_width_reg    <= r2_width_reg;
+      r3_mant_reg     <= r2_mant_reg;
+      r3_shift_reg    <= r2_shift_reg;
     end
   end
 
@@ -406,5 +436,7 @@ module kpd_ceq_in_check (
   assign f_nid          = r3_nid_reg;
   assign f_antennas     = r3_antennas_reg;
   assign f_width        = r3_width_reg;
+  assign f_scale_mant   = r3_mant_reg;
+  assign f_scale_shift  = r3_shift_reg;
 
 endmodule

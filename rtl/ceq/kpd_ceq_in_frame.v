@@ -33,6 +33,8 @@ module kpd_ceq_in_frame #(
     input  wire [  `KPD_CEQ_NID_W-1:0] f_nid,
     input  wire [                 1:0] f_antennas,
     input  wire [                 1:0] f_width,
+    input  wire [`KPD_CEQ_SCALE_W-1:0] f_scale_mant,
+    input  wire [`KPD_CEQ_SHIFT_W-1:0] f_scale_shift,
     output wire                        ring_write,
     output wire [                 1:0] ring_unwind,
     output wire [                 1:0] drop_credit,
@@ -61,6 +63,8 @@ module kpd_ceq_in_frame #(
     output wire                        head_tlast,
     output wire [                 1:0] head_antennas,
     output wire [                 1:0] head_width,
+    output wire [`KPD_CEQ_SCALE_W-1:0] head_scale_mant,
+    output wire [`KPD_CEQ_SHIFT_W-1:0] head_scale_shift,
     output wire [  `KPD_CEQ_NID_W-1:0] head_nid,
     output wire [   `KPD_CEQ_RB_W-1:0] head_rb,
     output wire [  `KPD_CEQ_CELLS-1:0] ev_dropped,
@@ -75,6 +79,8 @@ module kpd_ceq_in_frame #(
   localparam PRB_W = `KPD_CEQ_PRB_W;
   localparam NID_W = `KPD_CEQ_NID_W;
   localparam RB_W = `KPD_CEQ_RB_W;
+  localparam SCALE_W = `KPD_CEQ_SCALE_W;
+  localparam SHIFT_W = `KPD_CEQ_SHIFT_W;
   localparam DEPTH = 1 << QUEUE_W;
   localparam [`KPD_CEQ_GROUP_W-1:0] GROUP_LAST = 2'd2;
 
@@ -95,7 +101,9 @@ module kpd_ceq_in_frame #(
   localparam R_WIDTH = R_ANTENNAS + 2;
   localparam R_NID = R_WIDTH + 2;
   localparam R_RB = R_NID + NID_W;
-  localparam REC_W = R_RB + RB_W;
+  localparam R_MANT = R_RB + RB_W;
+  localparam R_SHIFT = R_MANT + SCALE_W;
+  localparam REC_W = R_SHIFT + SHIFT_W;
 
   // run state
   reg run_drop_reg;
@@ -115,6 +123,8 @@ module kpd_ceq_in_frame #(
   reg [1:0] held_width_reg;
   reg [NID_W-1:0] held_nid_reg;
   reg [RB_W-1:0] held_rb_reg;
+  reg [SCALE_W-1:0] held_mant_reg;
+  reg [SHIFT_W-1:0] held_shift_reg;
 
   // the key change closes the run before this beat
   wire old_live = ~run_drop_reg & ~run_broken_reg;
@@ -175,6 +185,8 @@ module kpd_ceq_in_frame #(
     held_rec[R_WIDTH+:2]        = held_width_reg;
     held_rec[R_NID+:NID_W]      = held_nid_reg;
     held_rec[R_RB+:RB_W]        = held_rb_reg;
+    held_rec[R_MANT+:SCALE_W]   = held_mant_reg;
+    held_rec[R_SHIFT+:SHIFT_W]  = held_shift_reg;
 
     new_rec                     = {REC_W{1'b0}};
     new_rec[R_RUN_START]        = ~cur_held;
@@ -190,6 +202,8 @@ module kpd_ceq_in_frame #(
     new_rec[R_WIDTH+:2]         = f_width;
     new_rec[R_NID+:NID_W]       = f_nid;
     new_rec[R_RB+:RB_W]         = f_rb;
+    new_rec[R_MANT+:SCALE_W]    = f_scale_mant;
+    new_rec[R_SHIFT+:SHIFT_W]   = f_scale_shift;
 
     marker_rec                  = {REC_W{1'b0}};
     marker_rec[R_MARKER]        = 1'b1;
@@ -248,23 +262,25 @@ module kpd_ceq_in_frame #(
 
   wire [REC_W-1:0] head_rec = queue_reg[head_entry];
 
-  assign head_valid      = (wr_ptr_reg != rd_ptr_reg) & ready_reg[head_entry];
-  assign head_marker     = head_rec[R_MARKER];
-  assign head_zero_valid = head_rec[R_ZERO_VALID];
-  assign head_cell       = head_rec[R_CELL+:CELL_W];
-  assign head_slot       = head_rec[R_SLOT+:SLOT_W];
-  assign head_symbol     = head_rec[R_SYMBOL+:SYM_W];
-  assign head_prb        = head_rec[R_PRB+:PRB_W];
-  assign head_run_start  = head_rec[R_RUN_START];
-  assign head_unit_start = head_rec[R_UNIT_START];
-  assign head_unit_end   = head_rec[R_UNIT_END];
-  assign head_run_end    = head_rec[R_RUN_END];
-  assign head_adjacent   = head_rec[R_ADJACENT];
-  assign head_tlast      = head_rec[R_TLAST];
-  assign head_antennas   = head_rec[R_ANTENNAS+:2];
-  assign head_width      = head_rec[R_WIDTH+:2];
-  assign head_nid        = head_rec[R_NID+:NID_W];
-  assign head_rb         = head_rec[R_RB+:RB_W];
+  assign head_valid       = (wr_ptr_reg != rd_ptr_reg) & ready_reg[head_entry];
+  assign head_marker      = head_rec[R_MARKER];
+  assign head_zero_valid  = head_rec[R_ZERO_VALID];
+  assign head_cell        = head_rec[R_CELL+:CELL_W];
+  assign head_slot        = head_rec[R_SLOT+:SLOT_W];
+  assign head_symbol      = head_rec[R_SYMBOL+:SYM_W];
+  assign head_prb         = head_rec[R_PRB+:PRB_W];
+  assign head_run_start   = head_rec[R_RUN_START];
+  assign head_unit_start  = head_rec[R_UNIT_START];
+  assign head_unit_end    = head_rec[R_UNIT_END];
+  assign head_run_end     = head_rec[R_RUN_END];
+  assign head_adjacent    = head_rec[R_ADJACENT];
+  assign head_tlast       = head_rec[R_TLAST];
+  assign head_antennas    = head_rec[R_ANTENNAS+:2];
+  assign head_width       = head_rec[R_WIDTH+:2];
+  assign head_nid         = head_rec[R_NID+:NID_W];
+  assign head_rb          = head_rec[R_RB+:RB_W];
+  assign head_scale_mant  = head_rec[R_MANT+:SCALE_W];
+  assign head_scale_shift = head_rec[R_SHIFT+:SHIFT_W];
 
   // run and hold state
   always @(posedge clk) begin
@@ -296,6 +312,8 @@ module kpd_ceq_in_frame #(
       held_width_reg      <= f_width;
       held_nid_reg        <= f_nid;
       held_rb_reg         <= f_rb;
+      held_mant_reg       <= f_scale_mant;
+      held_shift_reg      <= f_scale_shift;
     end
   end
 

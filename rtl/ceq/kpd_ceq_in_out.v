@@ -31,6 +31,8 @@ module kpd_ceq_in_out #(
     input  wire                           head_tlast,
     input  wire [                    1:0] head_antennas,
     input  wire [                    1:0] head_width,
+    input  wire [   `KPD_CEQ_SCALE_W-1:0] head_scale_mant,
+    input  wire [   `KPD_CEQ_SHIFT_W-1:0] head_scale_shift,
     input  wire [     `KPD_CEQ_NID_W-1:0] head_nid,
     input  wire [      `KPD_CEQ_RB_W-1:0] head_rb,
     output wire                           grp_valid,
@@ -50,6 +52,8 @@ module kpd_ceq_in_out #(
     output wire                           grp_tlast,
     output wire [                    1:0] grp_antennas,
     output wire [                    1:0] grp_width,
+    output wire [   `KPD_CEQ_SCALE_W-1:0] grp_scale_mant,
+    output wire [   `KPD_CEQ_SHIFT_W-1:0] grp_scale_shift,
     output wire [  `KPD_CEQ_CREDIT_W-1:0] grp_credit,
     output wire                           dmrs_req_valid,
     output wire [    `KPD_CEQ_SLOT_W-1:0] dmrs_req_slot,
@@ -62,6 +66,8 @@ module kpd_ceq_in_out #(
   localparam DATA_W = `KPD_CEQ_RE_TDATA_W;
   localparam GROUP_W = `KPD_CEQ_GROUP_W;
   localparam CREDIT_W = `KPD_CEQ_CREDIT_W;
+  localparam SCALE_W = `KPD_CEQ_SCALE_W;
+  localparam SHIFT_W = `KPD_CEQ_SHIFT_W;
   localparam [GROUP_W-1:0] GROUP_LAST = 2'd2;
   localparam [CREDIT_W-1:0] CREDIT_ONE = 2'd1;
   localparam [CREDIT_W-1:0] CREDIT_CLOSE = 2'd2;
@@ -127,6 +133,8 @@ module kpd_ceq_in_out #(
   reg                        tlast_reg;
   reg  [                1:0] antennas_reg;
   reg  [                1:0] width_reg;
+  reg  [        SCALE_W-1:0] mant_reg;
+  reg  [        SHIFT_W-1:0] shift_reg;
   reg  [       CREDIT_W-1:0] credit_reg;
   reg                        req_valid_reg;
   reg  [ `KPD_CEQ_NID_W-1:0] req_nid_reg;
@@ -170,6 +178,8 @@ module kpd_ceq_in_out #(
       data_reg      <= emit_marker ? {DATA_W{1'b0}} : ring_reg[rd_ptr_reg[RING_W-1:0]];
       antennas_reg  <= emit_marker ? 2'd0 : head_antennas;
       width_reg     <= emit_marker ? 2'd0 : head_width;
+      mant_reg      <= emit_marker ? {SCALE_W{1'b0}} : head_scale_mant;
+      shift_reg     <= emit_marker ? {SHIFT_W{1'b0}} : head_scale_shift;
       credit_reg    <= (emit_marker | (group_last & head_tlast)) ? CREDIT_CLOSE : CREDIT_ONE;
       req_nid_reg   <= head_nid;
       req_rb_reg    <= head_rb;
@@ -193,6 +203,8 @@ module kpd_ceq_in_out #(
   assign grp_tlast       = tlast_reg;
   assign grp_antennas    = antennas_reg;
   assign grp_width       = width_reg;
+  assign grp_scale_mant  = mant_reg;
+  assign grp_scale_shift = shift_reg;
   assign grp_credit      = credit_reg;
   assign dmrs_req_valid  = req_valid_reg;
   assign dmrs_req_slot   = slot_reg;

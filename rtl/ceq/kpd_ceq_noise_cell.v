@@ -76,7 +76,6 @@ module kpd_ceq_noise_cell (
   /* verilator lint_on UNUSEDSIGNAL */
   wire               div_done;
   wire [SIGMA_W-1:0] quotient;
-  wire [SIGMA_W-1:0] measured;
 
   // update pipeline
   reg                diff_valid_reg;
@@ -204,8 +203,6 @@ module kpd_ceq_noise_cell (
       .quotient     (quotient)
   );
 
-  assign measured = meas_sat_reg ? {SIGMA_W{1'b1}} : quotient;
-
   // next = sigma2 + ((measured - sigma2) >>> alpha), clamped at the floor
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -220,7 +217,11 @@ module kpd_ceq_noise_cell (
   end
 
   always @(posedge clk) begin
-    if (div_done) diff_reg <= {1'b0, measured} - {1'b0, snap_reg};
+    // A saturated measurement is all ones, and all ones less the snapshot
+    // is its complement, so the subtraction only sees the quotient.
+    if (div_done) begin
+      diff_reg <= meas_sat_reg ? {1'b0, ~snap_reg} : {1'b0, quotient} - {1'b0, snap_reg};
+    end
     if (diff_valid_reg) step_reg <= $signed(diff_reg) >>> cap_alpha_reg;
     if (step_valid_reg) next_reg <= snap_reg + step_reg[SIGMA_W-1:0];
   end

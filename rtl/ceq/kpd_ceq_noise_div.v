@@ -4,6 +4,8 @@
 // divisor in parallel and keep the largest that fits. The multiples are
 // formed in the start cycle from a registered divisor. The caller must give
 // a high dividend part below the divisor, so the quotient fits QUOTIENT_W bits.
+// Each difference is a carry-select subtraction in two halves, because a
+// single borrow chain over a 32-bit divisor does not fit the cycle.
 module kpd_ceq_noise_div #(
     parameter DIVISOR_W  = 12,
     parameter QUOTIENT_W = 32,
@@ -26,10 +28,12 @@ module kpd_ceq_noise_div #(
   localparam MULTIPLES = (1 << DIGIT_W) - 1;
   localparam STEP_W = DIVISOR_W + DIGIT_W;
   localparam COUNT_W = 6;
+  localparam LOW_W = STEP_W / 2;
+  localparam HIGH_W = STEP_W - LOW_W;
 
   reg     [ DIVISOR_W-1:0] rem_reg;
   reg     [QUOTIENT_W-1:0] work_reg;
-  reg     [    STEP_W-1:0] multiple_reg[1:MULTIPLES];
+  reg     [    STEP_W-1:0] multiple_reg     [1:MULTIPLES];
   reg     [   COUNT_W-1:0] steps_reg;
   reg                      busy_reg;
   reg                      done_reg;
@@ -42,6 +46,9 @@ module kpd_ceq_noise_div #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [      STEP_W:0] diff;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg     [       LOW_W:0] diff_low;
+  reg     [      HIGH_W:0] diff_high;
+  reg     [      HIGH_W:0] diff_high_borrow;
   integer                  k;
   integer                  bit_index;
 
@@ -71,7 +78,11 @@ module kpd_ceq_noise_div #(
     next_rem = shifted[DIVISOR_W-1:0];
     diff     = {(STEP_W + 1) {1'b0}};
     for (k = 1; k <= MULTIPLES; k = k + 1) begin
-      diff = {1'b0, shifted} - {1'b0, multiple_reg[k]};
+      diff_low = {1'b0, shifted[LOW_W-1:0]} - {1'b0, multiple_reg[k][LOW_W-1:0]};
+      diff_high = {1'b0, shifted[STEP_W-1:LOW_W]} - {1'b0, multiple_reg[k][STEP_W-1:LOW_W]};
+      diff_high_borrow = {1'b0, shifted[STEP_W-1:LOW_W]} - {1'b0, multiple_reg[k][STEP_W-1:LOW_W]} -
+          {{HIGH_W{1'b0}}, 1'b1};
+      diff = {(diff_low[LOW_W] ? diff_high_borrow : diff_high), diff_low[LOW_W-1:0]};
       if (!diff[STEP_W]) begin
         digit    = k[DIGIT_W-1:0];
         next_rem = diff[DIVISOR_W-1:0];

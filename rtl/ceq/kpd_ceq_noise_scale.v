@@ -34,52 +34,54 @@ module kpd_ceq_noise_scale (
   localparam [5:0] NEAR_STEPS = 6'd4;
 
   // normalize
-  reg  [SIGMA_W-1:0] sigma_norm;
-  reg  [ LZ_S_W-1:0] sigma_lz;
-  reg  [SCALE_W-1:0] scale_norm;
-  reg  [ LZ_X_W-1:0] scale_lz;
+  reg     [SIGMA_W-1:0] sigma_norm;
+  reg     [ LZ_S_W-1:0] sigma_lz;
+  reg     [SCALE_W-1:0] scale_norm;
+  reg     [ LZ_X_W-1:0] scale_lz;
 
-  reg                norm_valid_reg;
-  reg  [SIGMA_W-1:0] sigma_norm_reg;
-  reg  [SCALE_W-1:0] scale_norm_reg;
-  reg  [ LZ_S_W-1:0] sigma_lz_reg;
-  reg  [ LZ_X_W-1:0] scale_lz_reg;
-  reg                zero_reg;
+  reg                   norm_valid_reg;
+  reg     [SIGMA_W-1:0] sigma_norm_reg;
+  reg     [SCALE_W-1:0] scale_norm_reg;
+  reg     [ LZ_S_W-1:0] sigma_lz_reg;
+  reg     [ LZ_X_W-1:0] scale_lz_reg;
+  reg                   zero_reg;
 
   // shift and divider start
-  wire               below;
-  wire [  EXP_W-1:0] exponent;
-  wire [SIGMA_W-1:0] dividend_high;
-  reg  [  EXP_W-1:0] exponent_reg;
-  reg                zero_div_reg;
-  wire               div_busy;
-  wire [        5:0] div_steps;
-  wire               div_done;
-  wire [SCALE_W-1:0] quotient;
+  wire                  below;
+  wire    [  EXP_W-1:0] exponent;
+  wire    [SIGMA_W-1:0] dividend_high;
+  reg     [  EXP_W-1:0] exponent_reg;
+  reg                   zero_div_reg;
+  wire                  div_busy;
+  wire    [        5:0] div_steps;
+  wire                  div_done;
+  wire    [SCALE_W-1:0] quotient;
+
+  // The leading zeros are counted from zero tests on fixed slices of sigma2,
+  // each picked by the count bits above it, so that the count does not wait
+  // for the shifts.
+  reg     [        3:0] zero_byte;
+  reg     [        7:0] zero_nibble;
+  reg     [       15:0] zero_pair;
+  integer               slice;
 
   always @(*) begin
-    sigma_norm = sigma2;
-    sigma_lz   = {LZ_S_W{1'b0}};
-    if (sigma_norm[31:16] == 16'd0) begin
-      sigma_norm = {sigma_norm[15:0], 16'd0};
-      sigma_lz   = sigma_lz | 5'd16;
-    end
-    if (sigma_norm[31:24] == 8'd0) begin
-      sigma_norm = {sigma_norm[23:0], 8'd0};
-      sigma_lz   = sigma_lz | 5'd8;
-    end
-    if (sigma_norm[31:28] == 4'd0) begin
-      sigma_norm = {sigma_norm[27:0], 4'd0};
-      sigma_lz   = sigma_lz | 5'd4;
-    end
-    if (sigma_norm[31:30] == 2'd0) begin
-      sigma_norm = {sigma_norm[29:0], 2'd0};
-      sigma_lz   = sigma_lz | 5'd2;
-    end
-    if (!sigma_norm[31]) begin
-      sigma_norm = {sigma_norm[30:0], 1'b0};
-      sigma_lz   = sigma_lz | 5'd1;
-    end
+    for (slice = 0; slice < 4; slice = slice + 1) zero_byte[slice] = ~|sigma2[8*slice+:8];
+    for (slice = 0; slice < 8; slice = slice + 1) zero_nibble[slice] = ~|sigma2[4*slice+:4];
+    for (slice = 0; slice < 16; slice = slice + 1) zero_pair[slice] = ~|sigma2[2*slice+:2];
+
+    sigma_lz[4] = ~|sigma2[31:16];
+    sigma_lz[3] = zero_byte[{~sigma_lz[4], 1'b1}];
+    sigma_lz[2] = zero_nibble[{~sigma_lz[4], ~sigma_lz[3], 1'b1}];
+    sigma_lz[1] = zero_pair[{~sigma_lz[4], ~sigma_lz[3], ~sigma_lz[2], 1'b1}];
+    sigma_lz[0] = ~sigma2[{~sigma_lz[4], ~sigma_lz[3], ~sigma_lz[2], ~sigma_lz[1], 1'b1}];
+
+    sigma_norm  = sigma2;
+    if (sigma_lz[4]) sigma_norm = {sigma_norm[15:0], 16'd0};
+    if (sigma_lz[3]) sigma_norm = {sigma_norm[23:0], 8'd0};
+    if (sigma_lz[2]) sigma_norm = {sigma_norm[27:0], 4'd0};
+    if (sigma_lz[1]) sigma_norm = {sigma_norm[29:0], 2'd0};
+    if (sigma_lz[0]) sigma_norm = {sigma_norm[30:0], 1'b0};
   end
 
   always @(*) begin

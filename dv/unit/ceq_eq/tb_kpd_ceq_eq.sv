@@ -3,45 +3,44 @@
 
 module tb_kpd_ceq_eq;
 
-  localparam int CELLS = `KPD_CEQ_CELLS;
   localparam int LATENCY = 7;
   localparam int LATENCY_TARGET = 10;
 
-  logic                              clk = 1'b0;
-  logic                              rst_n;
-  logic                              est_valid;
-  logic                              est_marker;
-  logic                              est_zero_valid;
-  logic [       `KPD_CEQ_CELL_W-1:0] est_cell;
-  logic [       `KPD_CEQ_SLOT_W-1:0] est_slot;
-  logic [        `KPD_CEQ_SYM_W-1:0] est_symbol;
-  logic [        `KPD_CEQ_PRB_W-1:0] est_prb;
-  logic [      `KPD_CEQ_GROUP_W-1:0] est_group;
-  logic                              est_run_start;
-  logic                              est_run_end;
-  logic                              est_adjacent;
-  logic                              est_tlast;
-  logic [                       1:0] est_antennas;
-  logic [     `KPD_CEQ_CREDIT_W-1:0] est_credit;
-  logic [    `KPD_CEQ_PAYLOAD_W-1:0] est_payload;
-  logic [    `KPD_CEQ_PAYLOAD_W-1:0] est_channel;
-  logic [CELLS*`KPD_CEQ_SCALE_W-1:0] scale_mant;
-  logic [CELLS*`KPD_CEQ_SHIFT_W-1:0] scale_shift;
-  wire                               eq_valid;
-  wire                               eq_marker;
-  wire                               eq_zero_valid;
-  wire  [       `KPD_CEQ_CELL_W-1:0] eq_cell;
-  wire  [       `KPD_CEQ_SLOT_W-1:0] eq_slot;
-  wire  [        `KPD_CEQ_SYM_W-1:0] eq_symbol;
-  wire  [        `KPD_CEQ_PRB_W-1:0] eq_prb;
-  wire  [      `KPD_CEQ_GROUP_W-1:0] eq_group;
-  wire                               eq_run_end;
-  wire                               eq_adjacent;
-  wire                               eq_tlast;
-  wire  [     `KPD_CEQ_CREDIT_W-1:0] eq_credit;
-  wire  [ `KPD_CEQ_GROUP_LLRS_W-1:0] eq_llr;
-  wire  [                       2:0] ev_saturated;
-  wire  [       `KPD_CEQ_CELL_W-1:0] ev_saturated_cell;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic                             est_valid;
+  logic                             est_marker;
+  logic                             est_zero_valid;
+  logic [      `KPD_CEQ_CELL_W-1:0] est_cell;
+  logic [      `KPD_CEQ_SLOT_W-1:0] est_slot;
+  logic [       `KPD_CEQ_SYM_W-1:0] est_symbol;
+  logic [       `KPD_CEQ_PRB_W-1:0] est_prb;
+  logic [     `KPD_CEQ_GROUP_W-1:0] est_group;
+  logic                             est_run_start;
+  logic                             est_run_end;
+  logic                             est_adjacent;
+  logic                             est_tlast;
+  logic [                      1:0] est_antennas;
+  logic [    `KPD_CEQ_CREDIT_W-1:0] est_credit;
+  logic [   `KPD_CEQ_PAYLOAD_W-1:0] est_payload;
+  logic [   `KPD_CEQ_PAYLOAD_W-1:0] est_channel;
+  logic [     `KPD_CEQ_SCALE_W-1:0] est_scale_mant;
+  logic [     `KPD_CEQ_SHIFT_W-1:0] est_scale_shift;
+  wire                              eq_valid;
+  wire                              eq_marker;
+  wire                              eq_zero_valid;
+  wire  [      `KPD_CEQ_CELL_W-1:0] eq_cell;
+  wire  [      `KPD_CEQ_SLOT_W-1:0] eq_slot;
+  wire  [       `KPD_CEQ_SYM_W-1:0] eq_symbol;
+  wire  [       `KPD_CEQ_PRB_W-1:0] eq_prb;
+  wire  [     `KPD_CEQ_GROUP_W-1:0] eq_group;
+  wire                              eq_run_end;
+  wire                              eq_adjacent;
+  wire                              eq_tlast;
+  wire  [    `KPD_CEQ_CREDIT_W-1:0] eq_credit;
+  wire  [`KPD_CEQ_GROUP_LLRS_W-1:0] eq_llr;
+  wire  [                      2:0] ev_saturated;
+  wire  [      `KPD_CEQ_CELL_W-1:0] ev_saturated_cell;
 
   always #5 clk = ~clk;
 
@@ -64,8 +63,8 @@ module tb_kpd_ceq_eq;
       .est_credit       (est_credit),
       .est_payload      (est_payload),
       .est_channel      (est_channel),
-      .scale_mant       (scale_mant),
-      .scale_shift      (scale_shift),
+      .est_scale_mant   (est_scale_mant),
+      .est_scale_shift  (est_scale_shift),
       .eq_valid         (eq_valid),
       .eq_marker        (eq_marker),
       .eq_zero_valid    (eq_zero_valid),
@@ -141,8 +140,6 @@ module tb_kpd_ceq_eq;
   } token_t;
 
   token_t expected[$];
-  logic [15:0] run_mant;
-  logic [5:0] run_shift;
   bit shift_seen[48];
   bit sat_seen[7];
   bit ant_seen[4];
@@ -155,10 +152,12 @@ module tb_kpd_ceq_eq;
     return bus[32*lane+16*imag+:16];
   endfunction
 
-  // expected output of the token now on the est_* inputs
+  // expected output of the token now on the est_* inputs, with its own scale
   function automatic token_t model_token();
     token_t tok;
     int antennas;
+    logic [15:0] mant = est_scale_mant;
+    logic [5:0] shift = est_scale_shift;
     tok.due        = cycle + LATENCY;
     tok.marker     = est_marker;
     tok.zero_valid = est_zero_valid;
@@ -173,16 +172,12 @@ module tb_kpd_ceq_eq;
     tok.credit     = est_credit;
     tok.llr        = '0;
     tok.saturated  = 0;
-    if (est_run_start) begin
-      run_mant  = scale_mant[16*est_cell+:16];
-      run_shift = scale_shift[6*est_cell+:6];
-    end
-    antennas = (est_antennas == 2'd0) ? 1 : (est_antennas == 2'd1) ? 2 : 4;
+    antennas       = (est_antennas == 2'd0) ? 1 : (est_antennas == 2'd1) ? 2 : 4;
     if (est_marker) return tok;
     ant_seen[est_antennas] = 1'b1;
-    shift_seen[run_shift]  = 1'b1;
-    if (run_mant == 16'd0) mant_zero_seen = 1'b1;
-    if (run_mant == 16'hFFFF) mant_max_seen = 1'b1;
+    shift_seen[shift]      = 1'b1;
+    if (mant == 16'd0) mant_zero_seen = 1'b1;
+    if (mant == 16'hFFFF) mant_max_seen = 1'b1;
     for (int re = 0; re < 3; re++) begin
       longint z[2];
       z[0] = 0;
@@ -196,9 +191,9 @@ module tb_kpd_ceq_eq;
         z[1] += hi * yq - hq * yi;
       end
       for (int p = 0; p < 2; p++) begin
-        longint scaled = round_shift(z[p], run_shift);
+        longint scaled = round_shift(z[p], shift);
         longint t = saturate(scaled, 16);
-        longint llr = round_shift(t * longint'(run_mant), 15);
+        longint llr = round_shift(t * longint'(mant), 15);
         longint out;
         if (t != scaled) t_sat_seen = 1'b1;
         if (llr > 31 || llr < -31) tok.saturated++;
@@ -284,50 +279,53 @@ module tb_kpd_ceq_eq;
   endfunction
 
   task automatic idle_inputs();
-    est_valid      = 1'b0;
-    est_marker     = 1'b0;
-    est_zero_valid = 1'b0;
-    est_run_start  = 1'b0;
-    est_run_end    = 1'b0;
-    est_adjacent   = 1'b0;
-    est_tlast      = 1'b0;
-    est_payload    = {12{32'($urandom)}};
-    est_channel    = {12{32'($urandom)}};
+    est_valid       = 1'b0;
+    est_marker      = 1'b0;
+    est_zero_valid  = 1'b0;
+    est_run_start   = 1'b0;
+    est_run_end     = 1'b0;
+    est_adjacent    = 1'b0;
+    est_tlast       = 1'b0;
+    est_payload     = {12{32'($urandom)}};
+    est_channel     = {12{32'($urandom)}};
+    est_scale_mant  = 16'($urandom);
+    est_scale_shift = 6'($urandom);
   endtask
 
-  // How send moves the scale inputs: random every cycle, or a fixed shift
-  // with a random M or with M = 65535.
+  // Scale of the tokens sent next: a random one, or a fixed shift with a
+  // random M or with M = 65535.
   int scale_mode = 0;
   int fixed_shift = 0;
+  logic [15:0] next_mant;
+  logic [5:0] next_shift;
 
-  task automatic move_scales();
-    for (int c = 0; c < CELLS; c++) begin
-      int pick = $urandom % 8;
-      scale_mant[16*c+:16] = (pick == 0) ? 16'd0 : (pick == 1) ? 16'hFFFF : 16'($urandom);
-      scale_shift[6*c+:6]  = (scale_mode == 0) ? 6'($urandom % 48) : 6'(fixed_shift);
-      if (scale_mode == 2) scale_mant[16*c+:16] = 16'hFFFF;
-    end
+  task automatic pick_scale();
+    int pick = $urandom % 8;
+    next_mant  = (pick == 0) ? 16'd0 : (pick == 1) ? 16'hFFFF : 16'($urandom);
+    next_shift = (scale_mode == 0) ? 6'($urandom % 48) : 6'(fixed_shift);
+    if (scale_mode == 2) next_mant = 16'hFFFF;
   endtask
 
   // one token in the next cycle, driven after the falling edge
   task automatic send(bit run_start, bit marker, int style, logic [1:0] token_cell,
                       logic [1:0] antennas);
     @(negedge clk);
-    move_scales();
-    est_valid      = 1'b1;
-    est_marker     = marker;
-    est_zero_valid = 1'($urandom);
-    est_cell       = token_cell;
-    est_antennas   = antennas;
-    est_slot       = 7'($urandom);
-    est_symbol     = 4'($urandom);
-    est_prb        = 9'($urandom);
-    est_group      = 2'($urandom % 3);
-    est_run_start  = run_start;
-    est_run_end    = 1'($urandom);
-    est_adjacent   = 1'($urandom);
-    est_tlast      = 1'($urandom);
-    est_credit     = 2'($urandom);
+    est_valid       = 1'b1;
+    est_marker      = marker;
+    est_zero_valid  = 1'($urandom);
+    est_cell        = token_cell;
+    est_antennas    = antennas;
+    est_slot        = 7'($urandom);
+    est_symbol      = 4'($urandom);
+    est_prb         = 9'($urandom);
+    est_group       = 2'($urandom % 3);
+    est_run_start   = run_start;
+    est_run_end     = 1'($urandom);
+    est_adjacent    = 1'($urandom);
+    est_tlast       = 1'($urandom);
+    est_credit      = 2'($urandom);
+    est_scale_mant  = next_mant;
+    est_scale_shift = next_shift;
     for (int lane = 0; lane < 12; lane++) begin
       est_payload[32*lane+:16]    = sample(style);
       est_payload[32*lane+16+:16] = sample(style);
@@ -340,7 +338,6 @@ module tb_kpd_ceq_eq;
   task automatic gap();
     @(negedge clk);
     idle_inputs();
-    move_scales();
   endtask
 
   task automatic drain();
@@ -350,11 +347,12 @@ module tb_kpd_ceq_eq;
     if (expected.size() != 0) fail($sformatf("%0d tokens never came out", expected.size()));
   endtask
 
-  // a run of the given length, with the scale inputs moving under it
-  task automatic send_run(int length, int style, bit gaps);
+  // a run of the given length, with one scale or a scale on every token
+  task automatic send_run(int length, int style, bit gaps, bit token_scales = 1'b0);
     logic [1:0] run_cell = 2'($urandom);
     logic [1:0] antennas = 2'($urandom);
     for (int k = 0; k < length; k++) begin
+      if (k == 0 || token_scales) pick_scale();
       send(k == 0, 1'b0, style, run_cell, antennas);
       if (gaps && ($urandom % 4 == 0)) gap();
     end
@@ -394,8 +392,10 @@ module tb_kpd_ceq_eq;
   task automatic t_markers();
     scale_mode = 0;
     for (int k = 0; k < 400; k++) begin
-      if ($urandom % 3 == 0) send(1'b0, 1'b1, 4, 2'($urandom), 2'($urandom));
-      else send_run(1 + $urandom % 6, 4 + $urandom % 3, 1'b0);
+      if ($urandom % 3 == 0) begin
+        pick_scale();
+        send(1'b0, 1'b1, 4, 2'($urandom), 2'($urandom));
+      end else send_run(1 + $urandom % 6, 4 + $urandom % 3, 1'b0);
     end
     drain();
     finish_test("close markers between runs");
@@ -403,9 +403,20 @@ module tb_kpd_ceq_eq;
 
   task automatic t_run_every_token();
     scale_mode = 0;
-    for (int k = 0; k < 3000; k++) send(1'b1, 1'b0, 4 + $urandom % 3, 2'($urandom), 2'($urandom));
+    for (int k = 0; k < 3000; k++) begin
+      pick_scale();
+      send(1'b1, 1'b0, 4 + $urandom % 3, 2'($urandom), 2'($urandom));
+    end
     drain();
     finish_test("a new run and scale on every token");
+  endtask
+
+  // Only the token's own scale counts, never one taken at the run's start.
+  task automatic t_scale_every_token();
+    scale_mode = 0;
+    for (int run = 0; run < 200; run++) send_run(2 + $urandom % 20, 4 + $urandom % 3, 1'b1, 1'b1);
+    drain();
+    finish_test("a scale of its own on every token of a run");
   endtask
 
   task automatic t_coverage();
@@ -433,7 +444,6 @@ module tb_kpd_ceq_eq;
     est_antennas = '0;
     est_credit   = '0;
     idle_inputs();
-    move_scales();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -442,6 +452,7 @@ module tb_kpd_ceq_eq;
     t_shift_sweep();
     t_markers();
     t_run_every_token();
+    t_scale_every_token();
     t_coverage();
 
     $display("tokens checked: %0d, latency %0d cycles", tokens_checked, LATENCY);

@@ -129,9 +129,9 @@ def expected(tokens):
 
 TOKEN_FIELDS = ("marker", "zero_valid", "cell", "slot", "symbol", "prb", "group", "run_start",
                 "unit_start", "unit_end", "run_end", "adjacent", "tlast", "antennas", "width",
-                "credit")
+                "credit", "scale_mant", "scale_shift")
 OUT_FIELDS = ("marker", "zero_valid", "cell", "slot", "symbol", "prb", "group", "run_start",
-              "run_end", "adjacent", "tlast", "antennas", "credit")
+              "run_end", "adjacent", "tlast", "antennas", "credit", "scale_mant", "scale_shift")
 
 
 def random_sample(rng, style, sign):
@@ -189,6 +189,8 @@ def make_run(rng, profile, state):
     tlast = rng.random() < profile["tlast"]
     prbs = [p for u in units for p in u]
     tokens = []
+    # Every token gets a scale of its own, so that a scale passed out of
+    # order shows in the output.
     for u_index, unit in enumerate(units):
         for p_index, p in enumerate(unit):
             ref = rng.randint(0, 63)
@@ -207,6 +209,7 @@ def make_run(rng, profile, state):
                                     and prbs[position + 1] == p + 1),
                     "tlast": int(last_of_run and tlast), "antennas": antennas,
                     "width": width, "credit": rng.randint(1, 2) if group else 1,
+                    "scale_mant": rng.getrandbits(16), "scale_shift": rng.getrandbits(6),
                     "ref": ref, "data": random_data(rng, style, ref, group),
                     "gap": 0,
                 })
@@ -230,7 +233,8 @@ def make_marker(rng, profile):
         "slot": rng.randint(0, 127), "symbol": rng.randint(0, 13), "prb": rng.randint(0, 274),
         "group": 0, "run_start": rng.randint(0, 1), "unit_start": 0, "unit_end": 0,
         "run_end": rng.randint(0, 1), "adjacent": 0, "tlast": 1, "antennas": rng.randint(0, 3),
-        "width": rng.randint(0, 3), "credit": 2, "ref": 0,
+        "width": rng.randint(0, 3), "credit": 2, "scale_mant": rng.getrandbits(16),
+        "scale_shift": rng.getrandbits(6), "ref": 0,
         "data": rng.getrandbits(512), "gap": gap_before(rng, profile),
     }
 

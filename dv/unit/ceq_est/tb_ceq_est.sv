@@ -35,6 +35,8 @@ module tb_ceq_est;
   reg  [                      1:0] grp_antennas = 0;
   reg  [                      1:0] grp_width = 0;
   reg  [    `KPD_CEQ_CREDIT_W-1:0] grp_credit = 0;
+  reg  [     `KPD_CEQ_SCALE_W-1:0] grp_scale_mant = 0;
+  reg  [     `KPD_CEQ_SHIFT_W-1:0] grp_scale_shift = 0;
   wire                             ref_valid;
   wire [    `KPD_CEQ_REF_BITS-1:0] ref_bits;
 
@@ -53,6 +55,8 @@ module tb_ceq_est;
   wire                             est_tlast;
   wire [                      1:0] est_antennas;
   wire [    `KPD_CEQ_CREDIT_W-1:0] est_credit;
+  wire [     `KPD_CEQ_SCALE_W-1:0] est_scale_mant;
+  wire [     `KPD_CEQ_SHIFT_W-1:0] est_scale_shift;
   wire [   `KPD_CEQ_PAYLOAD_W-1:0] est_payload;
   wire [   `KPD_CEQ_PAYLOAD_W-1:0] est_channel;
   wire                             noise_valid;
@@ -82,6 +86,8 @@ module tb_ceq_est;
       .grp_antennas  (grp_antennas),
       .grp_width     (grp_width),
       .grp_credit    (grp_credit),
+      .grp_scale_mant (grp_scale_mant),
+      .grp_scale_shift(grp_scale_shift),
       .ref_valid     (ref_valid),
       .ref_bits      (ref_bits),
       .est_valid     (est_valid),
@@ -98,6 +104,8 @@ module tb_ceq_est;
       .est_tlast     (est_tlast),
       .est_antennas  (est_antennas),
       .est_credit    (est_credit),
+      .est_scale_mant (est_scale_mant),
+      .est_scale_shift(est_scale_shift),
       .est_payload   (est_payload),
       .est_channel   (est_channel),
       .noise_valid   (noise_valid),
@@ -111,12 +119,13 @@ module tb_ceq_est;
   reg [15:0] tok_gap[0:MAX_TOKENS-1];
   reg [FLAGS_W-1:0] tok_flags[0:MAX_TOKENS-1];
   reg [`KPD_CEQ_REF_BITS-1:0] tok_ref[0:MAX_TOKENS-1];
+  reg [`KPD_CEQ_SCALE_W+`KPD_CEQ_SHIFT_W-1:0] tok_scale[0:MAX_TOKENS-1];
   reg [`KPD_CEQ_RE_TDATA_W-1:0] tok_data[0:MAX_TOKENS-1];
   integer tok_count;
 
   string stim_path, log_path;
   integer fd, log_fd, got;
-  reg [31:0] f[0:17];
+  reg [31:0] f[0:19];
   reg [`KPD_CEQ_RE_TDATA_W-1:0] f_data;
 
   initial begin
@@ -125,22 +134,23 @@ module tb_ceq_est;
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
     tok_count = 0;
-    got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", f[0], f[1],
-                  f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11], f[12], f[13],
-                  f[14], f[15], f[16], f[17], f_data);
-    while (got == 19 && tok_count < MAX_TOKENS) begin
+    got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", f[0],
+                  f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11], f[12],
+                  f[13], f[14], f[15], f[16], f[17], f[18], f[19], f_data);
+    while (got == 21 && tok_count < MAX_TOKENS) begin
       tok_gap[tok_count] = f[0][15:0];
       // marker zero_valid cell slot symbol prb group run_start unit_start unit_end
-      // run_end adjacent tlast antennas width credit
+      // run_end adjacent tlast antennas width credit, then the scale
       tok_flags[tok_count] = {f[1][0], f[2][0], f[3][1:0], f[4][6:0], f[5][3:0], f[6][8:0],
                               f[7][1:0], f[8][0], f[9][0], f[10][0], f[11][0], f[12][0],
                               f[13][0], f[14][1:0], f[15][1:0], f[16][1:0]};
-      tok_ref[tok_count] = f[17][`KPD_CEQ_REF_BITS-1:0];
+      tok_scale[tok_count] = {f[17][`KPD_CEQ_SCALE_W-1:0], f[18][`KPD_CEQ_SHIFT_W-1:0]};
+      tok_ref[tok_count] = f[19][`KPD_CEQ_REF_BITS-1:0];
       tok_data[tok_count] = f_data;
       tok_count = tok_count + 1;
-      got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", f[0], f[1],
-                    f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11], f[12], f[13],
-                    f[14], f[15], f[16], f[17], f_data);
+      got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                    f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11],
+                    f[12], f[13], f[14], f[15], f[16], f[17], f[18], f[19], f_data);
     end
     $fclose(fd);
     if (tok_count == 0) $fatal(1, "no tokens in %s", stim_path);
@@ -179,6 +189,7 @@ module tb_ceq_est;
         {grp_marker, grp_zero_valid, grp_cell, grp_slot, grp_symbol, grp_prb, grp_group,
          grp_run_start, grp_unit_start, grp_unit_end, grp_run_end, grp_adjacent, grp_tlast,
          grp_antennas, grp_width, grp_credit} <= tok_flags[sent];
+        {grp_scale_mant, grp_scale_shift} <= tok_scale[sent];
         grp_data <= tok_data[sent];
         if (!tok_flags[sent][FLAG_MARKER] && tok_flags[sent][13:12] == 2'd0) begin
           ref_pipe_valid[0] <= 1'b1;
@@ -194,10 +205,10 @@ module tb_ceq_est;
   // record every output
   always @(posedge clk) begin
     if (rst_n && est_valid) begin
-      $fdisplay(log_fd, "T %0d %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %h %h", cycle,
-                est_marker, est_zero_valid, est_cell, est_slot, est_symbol, est_prb, est_group,
-                est_run_start, est_run_end, est_adjacent, est_tlast, est_antennas, est_credit,
-                est_payload, est_channel);
+      $fdisplay(log_fd, "T %0d %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %0h %h %h",
+                cycle, est_marker, est_zero_valid, est_cell, est_slot, est_symbol, est_prb,
+                est_group, est_run_start, est_run_end, est_adjacent, est_tlast, est_antennas,
+                est_credit, est_scale_mant, est_scale_shift, est_payload, est_channel);
       received <= received + 1;
     end
     if (rst_n && (noise_valid || noise_close)) begin

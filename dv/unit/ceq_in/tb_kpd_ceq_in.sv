@@ -32,6 +32,8 @@ module tb_kpd_ceq_in;
   logic [      CELLS-1:0] commit_pending = '0;
   wire  [      CELLS-1:0] commit_take;
   logic [      CELLS-1:0] update_done = '0;
+  logic [   CELLS*16-1:0] scale_mant = '0;
+  logic [    CELLS*6-1:0] scale_shift = '0;
   logic [            7:0] credit_return = '0;
   wire                    grp_valid;
   wire                    grp_marker;
@@ -51,6 +53,8 @@ module tb_kpd_ceq_in;
   wire  [            1:0] grp_antennas;
   wire  [            1:0] grp_width;
   wire  [            1:0] grp_credit;
+  wire  [           15:0] grp_scale_mant;
+  wire  [            5:0] grp_scale_shift;
   wire                    dmrs_req_valid;
   wire  [            6:0] dmrs_req_slot;
   wire  [            3:0] dmrs_req_symbol;
@@ -78,6 +82,8 @@ module tb_kpd_ceq_in;
       .commit_pending  (commit_pending),
       .commit_take     (commit_take),
       .update_done     (update_done),
+      .scale_mant      (scale_mant),
+      .scale_shift     (scale_shift),
       .credit_return   (credit_return),
       .grp_valid       (grp_valid),
       .grp_marker      (grp_marker),
@@ -97,6 +103,8 @@ module tb_kpd_ceq_in;
       .grp_antennas    (grp_antennas),
       .grp_width       (grp_width),
       .grp_credit      (grp_credit),
+      .grp_scale_mant  (grp_scale_mant),
+      .grp_scale_shift (grp_scale_shift),
       .dmrs_req_valid  (dmrs_req_valid),
       .dmrs_req_slot   (dmrs_req_slot),
       .dmrs_req_symbol (dmrs_req_symbol),
@@ -171,6 +179,8 @@ module tb_kpd_ceq_in;
   int                       noise_max = 12;
   longint                   due_q               [CELLS] [$];
   longint                   last_due            [CELLS];
+  // percent of cycles in which a cell's scale moves without an update
+  int                       scale_churn = 5;
 
   function automatic bit [DATA_W-1:0] random_data();
     bit [DATA_W-1:0] value;
@@ -192,6 +202,8 @@ module tb_kpd_ceq_in;
       presenting    = 1'b0;
       credit_return = '0;
       update_done   = '0;
+      scale_mant    = '0;
+      scale_shift   = '0;
       return;
     end
 
@@ -238,12 +250,16 @@ module tb_kpd_ceq_in;
     credit_return = 8'(amount);
     held_credit -= amount;
 
-    // noise tracker answers
+    // noise tracker answers, with the new scale in the cycle of the answer
     for (int c = 0; c < CELLS; c++) begin
       update_done[c] = 1'b0;
       if (due_q[c].size() != 0 && due_q[c][0] == cycle) begin
         void'(due_q[c].pop_front());
         update_done[c] = 1'b1;
+      end
+      if (update_done[c] || $urandom_range(99) < scale_churn) begin
+        scale_mant[16*c+:16] = 16'($urandom);
+        scale_shift[6*c+:6]  = 6'($urandom_range(47));
       end
     end
   endtask
@@ -272,6 +288,9 @@ module tb_kpd_ceq_in;
     bit              req_valid;
     bit [15:0]       nid;
     bit [12:0]       rb;
+    bit [15:0]       scale_mant;
+    bit [5:0]        scale_shift;
+    bit [21:0]       live_scale;
     longint          close_cycle;
     longint          seen_cycle;
   } token_t;
@@ -331,6 +350,8 @@ module tb_kpd_ceq_in;
   int                     m_first;
   bit        [      44:0] m_map;
   bit        [       1:0] m_antennas;
+  bit        [      15:0] m_scale_mant;
+  bit        [       5:0] m_scale_shift;
   bit                     m_prog;
   int                     m_prog_prb;
   int                     m_prog_group;
@@ -351,6 +372,7 @@ module tb_kpd_ceq_in;
   int                     ring_max = 0;
   int                     bundle_ends = 0;
   int                     queue_max = 0;
+  int                     scale_moved = 0;
   // grp_valid is a register, so it may still be high in the first reset cycle
   int                     reset_cycles = 0;
 
@@ -427,6 +449,8 @@ module tb_kpd_ceq_in;
         token.req_valid = (g == 0);
         token.nid = (g == 0) ? m_nid : 16'd0;
         token.rb = (g == 0) ? m_released[i].rb : 13'd0;
+        token.scale_mant = m_scale_mant;
+        token.scale_shift = m_scale_shift;
         token.close_cycle = (g == 2 && i == last) ? close_cycle : -1;
         exp_q.push_back(token);
       end
@@ -461,23 +485,26 @@ module tb_kpd_ceq_in;
       desc = (b.coreset < 12) ? desc_act[(12*b.cell_no+b.coreset)*DESC_W+:DESC_W] : '0;
       m_dropped = !(ctrl_enable && cell_enabled(b.cell_no) && desc[`KPD_CEQ_D_VALID]);
       if (m_dropped) exp_dropped[b.cell_no]++;
-      m_open     = 1'b1;
-      m_broken   = 1'b0;
-      m_cell     = b.cell_no;
-      m_slot     = b.slot;
-      m_symbol   = b.symbol;
-      m_coreset  = b.coreset;
-      m_ref      = desc[`KPD_CEQ_D_REF];
-      m_gran     = desc[`KPD_CEQ_D_GRAN];
-      m_width    = desc[`KPD_CEQ_D_WIDTH];
-      m_bundle_w = bundle_width(desc[`KPD_CEQ_D_BUNDLE], desc[`KPD_CEQ_D_DUR]);
-      m_nid      = desc[`KPD_CEQ_D_NID];
-      m_bwp      = int'(desc[`KPD_CEQ_D_BWP_START]);
-      m_first    = int'(desc[`KPD_CEQ_D_FIRST_PRB]);
-      m_map      = desc[`KPD_CEQ_D_BITMAP];
-      m_antennas = cell_act[b.cell_no*CFG_W+1+:2];
-      m_prog     = 1'b0;
-      m_prev     = 1'b0;
+      m_open        = 1'b1;
+      m_broken      = 1'b0;
+      m_cell        = b.cell_no;
+      m_slot        = b.slot;
+      m_symbol      = b.symbol;
+      m_coreset     = b.coreset;
+      m_ref         = desc[`KPD_CEQ_D_REF];
+      m_gran        = desc[`KPD_CEQ_D_GRAN];
+      m_width       = desc[`KPD_CEQ_D_WIDTH];
+      m_bundle_w    = bundle_width(desc[`KPD_CEQ_D_BUNDLE], desc[`KPD_CEQ_D_DUR]);
+      m_nid         = desc[`KPD_CEQ_D_NID];
+      m_bwp         = int'(desc[`KPD_CEQ_D_BWP_START]);
+      m_first       = int'(desc[`KPD_CEQ_D_FIRST_PRB]);
+      m_map         = desc[`KPD_CEQ_D_BITMAP];
+      m_antennas    = cell_act[b.cell_no*CFG_W+1+:2];
+      // the scale in force once every earlier request of the cell is answered
+      m_scale_mant  = scale_mant[16*b.cell_no+:16];
+      m_scale_shift = scale_shift[6*b.cell_no+:6];
+      m_prog        = 1'b0;
+      m_prev        = 1'b0;
       m_released.delete();
     end
 
@@ -570,6 +597,15 @@ module tb_kpd_ceq_in;
       check(got.tlast == want.tlast, {where, ": tlast"});
       check(got.credit == want.credit, $sformatf("%s: credit %0d", where, got.credit));
       check(got.req_valid == want.req_valid, {where, ": DMRS request valid"});
+      check(got.scale_mant == want.scale_mant && got.scale_shift == want.scale_shift, $sformatf(
+            "%s: scale %0d, %0d want %0d, %0d",
+            where,
+            got.scale_mant,
+            got.scale_shift,
+            want.scale_mant,
+            want.scale_shift
+            ));
+      if (!want.marker && {want.scale_mant, want.scale_shift} != got.live_scale) scale_moved++;
       if (!want.marker) begin
         check(got.group == want.group, $sformatf("%s: group %0d", where, got.group));
         check(got.data == want.data, {where, ": data"});
@@ -712,6 +748,9 @@ module tb_kpd_ceq_in;
       token.req_valid   = dmrs_req_valid;
       token.nid         = dmrs_req_nid;
       token.rb          = dmrs_req_rb;
+      token.scale_mant  = grp_scale_mant;
+      token.scale_shift = grp_scale_shift;
+      token.live_scale  = {scale_mant[16*grp_cell+:16], scale_shift[6*grp_cell+:6]};
       token.close_cycle = -1;
       token.seen_cycle  = cycle;
       if (dmrs_req_valid) begin
@@ -1293,6 +1332,42 @@ module tb_kpd_ceq_in;
     finish_test("COMMIT at once, at a slot boundary, inside a run, after a disable");
   endtask
 
+  // A run keeps the scale of the cell as its first beat leaves the input
+  // register. The first part is the short run at the end of a symbol whose
+  // COMMIT copy is triggered by the next slot's first beat, the second moves
+  // every cell's scale in every cycle.
+  task automatic t_scale();
+    int prbs[$];
+    int moved_before;
+    setup();
+    scale_churn = 0;
+    noise_min   = 20;
+    noise_max   = 40;
+    span(prbs, 0, 5);
+    send_run(0, 5, 0, 0, prbs, 1'b1);
+    send_run(0, 5, 1, 0, prbs, 1'b0);
+    wait_sent();
+    set_cell(0, 1'b1, `KPD_CEQ_ANT_4);
+    commit(0);
+    send_run(0, 5, 1, 0, '{30, 31}, 1'b1);
+    send_run(0, 6, 0, 0, prbs, 1'b1);
+    wait_sent();
+    check(commit_pending[0] == 0, "COMMIT not taken at the slot boundary");
+    drain();
+    noise_min    = 1;
+    noise_max    = 12;
+    scale_churn  = 100;
+    moved_before = scale_moved;
+    random_traffic(30, 10, 70);
+    drain();
+    check(scale_moved - moved_before > 100, $sformatf(
+          "only %0d tokens left while their cell's scale differed from the run's",
+          scale_moved - moved_before
+          ));
+    scale_churn = 5;
+    finish_test("scale taken as the run's first beat leaves the input register");
+  endtask
+
   // random multi-cell traffic with errors, copies and control changes
   function automatic void member_prbs(int c, int k, ref int prbs[$]);
     bit [DESC_W-1:0] desc = desc_shadow[(12*c+k)*DESC_W+:DESC_W];
@@ -1495,12 +1570,14 @@ module tb_kpd_ceq_in;
     t_credits();
     t_updates();
     t_commit();
+    t_scale();
     t_reset();
     t_random(300);
 
     $display("%0d tokens and %0d markers checked, %0d first-beat wait cycles, %0d COMMIT takes",
              tokens_checked, markers_checked, waits_seen, takes_seen);
     $display("%0d units ended at a bundle boundary inside a contiguous span", bundle_ends);
+    $display("%0d tokens left while their cell's scale differed from the run's", scale_moved);
     $display("highest data ring level %0d of 16, release queue level %0d of 8", ring_max,
              queue_max);
     $display("longest close-to-last-token latency %0d cycles (limit %0d)", max_latency,
