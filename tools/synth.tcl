@@ -3,7 +3,8 @@
 # Words are name=value pairs; libs, macro_libs, lefs, dont_use, includes,
 # defines, resets and units hold lists. units pairs each unit module with its
 # instance path in the top ("kpd_scl=u_scl"); an empty path stands for a
-# unit that is itself the top.
+# unit that is itself the top. memory_bits, if given, raises the largest
+# memory that is built from registers.
 
 foreach word $argv {
   set split [string first = $word]
@@ -32,6 +33,9 @@ close $list_file
 
 # libraries, standard cells first so that they set the units
 set_thread_count $arg(threads)
+if {[info exists arg(memory_bits)]} {
+  set_memory_limit $arg(memory_bits)
+}
 set_design_rules -same_polarity
 read_liberty -dont_use $arg(dont_use) $arg(libs)
 read_liberty $arg(macro_libs)

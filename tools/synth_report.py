@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 MACRO_PATTERN = re.compile(r"^fakeram")
+BLOCK_TOPS = ("kpd_top", "kpd_ceq_top")
 ROW_PATTERN = re.compile(r"^\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s")
 FLOW_040 = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
@@ -155,6 +156,7 @@ def main():
     args = parser.parse_args()
 
     units = [pair.split("=")[0] for pair in args.units.split()]
+    width = max([11] + [len(unit) for unit in units])
     problems = []
     try:
         period = clock_period(args.sdc)
@@ -207,10 +209,10 @@ def main():
             if entry is None:
                 continue
             if "path" not in entry:
-                lines.append(f"  {unit:<11} no timed endpoint")
+                lines.append(f"  {unit:<{width}} no timed endpoint")
                 continue
             path = entry["path"]
-            lines.append(f"  {unit:<11} {format_path(path)}  ({entry['failing']} failing)")
+            lines.append(f"  {unit:<{width}} {format_path(path)}  ({entry['failing']} failing)")
         lines.append("")
 
     # one row per unit, from the whole block where it was built, else from
@@ -218,12 +220,12 @@ def main():
     lines.append("Worst path of each unit:")
     for unit in units:
         sources = [run for run in runs if run["rc"] == 0 and "path" in run["units"].get(unit, {})]
-        sources.sort(key=lambda run: run["top"] != "kpd_top")
+        sources.sort(key=lambda run: run["top"] not in BLOCK_TOPS)
         if not sources:
-            lines.append(f"  {unit:<11} not built in these runs")
+            lines.append(f"  {unit:<{width}} not built in these runs")
             continue
         entry = sources[0]["units"][unit]
-        lines.append(f"  {unit:<11} ({sources[0]['top']} run) {format_path(entry['path'])}  "
+        lines.append(f"  {unit:<{width}} ({sources[0]['top']} run) {format_path(entry['path'])}  "
                      f"({entry['failing']} failing)")
     lines.append("")
 

@@ -9,6 +9,10 @@ EQUIV        ?= eqcheck
 SYNTH_ELAB    = $(SYNTH) lint --top kpd_top --rules chip --no-latches --no-async --portable \
                 $(addprefix -I ,$(RTL_INC)) -f $(RTL_F)
 
+# the same check of the channel estimator
+SYNTH_ELAB_CEQ = $(SYNTH) lint --top kpd_ceq_top --rules chip --no-latches --no-async --portable \
+                 $(addprefix -I ,$(CEQ_RTL_INC)) -f $(CEQ_RTL_F)
+
 # the simulator's own run of a testbench: include folders, files, top, seed
 SIM_TB        = $(SIM) sim $(addprefix +incdir+,$(1)) --timescale 1ns/1ps $(2) --top $(3) --seed $(4)
 
