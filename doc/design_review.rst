@@ -118,3 +118,45 @@ Second review
      - high
      - A descriptor is issued once the symbols it needs have arrived. The gather reads completed symbols while later ones are written, writes first.
      - Scheduler unit test ``ready_by_symbol``, top level ``early_issue`` and ``make perf-occasion`` (6,158 cycles against 7,600).
+
+Review of the channel estimator
+-------------------------------
+
+The plan of ``kpd_ceq`` was reviewed once by reading, against the
+requirements and the engine's LLR stream, in ordinary operation, at limits,
+errors and mode changes, and against its budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - The LS estimate was taken as sign flips and swaps only. Those multiply by ±1 or ±j, so with h = 1 and r = (1+j)/√2 the estimate came out as e^(jπ/4), and one of the two LLRs of every RE was zero even without noise.
+     - high
+     - The estimate is y·conj(r), one add or subtract per part. The factor 1/√2 is folded into LLR_SCALE.
+     - Top level ``c1_ls_signs`` (noise-free, h = 1 and a rotated h, every DMRS sign pair, every LLR with the transmitted sign at full scale), with the model's demapper signs checked against py3gpp's ``nrSymbolDemodulate`` (``make test-ceq-model``).
+   * - C2
+     - Two CORESETs of a cell overlapping in PRBs 0 to 47 of symbol 0 with different N_ID or reference point were both equalized against their own DMRS. The engine kept one copy, and the run with the wrong DMRS also put signal-sized samples into the noise sum.
+     - high
+     - The first run that carries a PRB in a cell's symbol owns it. A later copy is dropped with its noise samples and counted in OVERLAP. Overlap is a stated limit.
+     - Top level ``c2_overlap_order`` (CORESET 0 and CORESET 1 overlapping, sent in both orders: LLRs, OVERLAP and the noise estimate match the model).
+   * - C3
+     - One Gold jump of up to 16 cycles per run start and per PRB gap. A bitmap of alternating groups gave 352 stall cycles in one run, and a run sending every other PRB took 2,144 cycles for 405 beats.
+     - medium
+     - The jump is pipelined, one stage per distance bit, and takes a new PRB every cycle, so run starts and gaps cost nothing.
+     - Top level ``c3_gapped_throughput`` and ``make perf-ceq-throughput`` (alternating-group bitmaps and every-other-PRB runs in four cells: ``tready`` never low without backpressure except for the noise-update wait, which is measured).
+   * - C4
+     - A framing error showed only on the beat after the bad PRB, when its payload was already packed and queued (the engine saw a partial REG) and its DMRS had been used for the neighbour's interpolation and the noise sum. A key change without run end dropped the next, intact run.
+     - medium
+     - ``kpd_ceq_in`` releases a PRB only when its three groups are in. A key change closes the old run and starts a new one with that beat.
+     - Top level ``c4_missing_group`` (a missing group at mid-run, at the run's last PRB and before a key change; the next run, of the same and of another cell, is intact), and the whole-PRB release proof (``make formal-ceq``).
+   * - C5
+     - COMMIT took effect at the next symbol boundary, but BWP switches happen at slot boundaries. A COMMIT written between two runs of slot 9 gave the rest of slot 9 the new BWP's descriptors.
+     - medium
+     - COMMIT copies at the cell's next slot boundary in the stream (the first run with another slot), as the engine's does at its next tick.
+     - Top level ``c5_commit_slot`` (COMMIT written between runs of one slot and mid-run: the switch happens exactly at the next slot's first run).

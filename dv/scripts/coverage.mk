@@ -40,7 +40,8 @@ coverage:
 
 coverage-report:
 	$(PYTHON) $(COV_SCRIPT) report --dat $(COV_DAT) --logs $(COV_LOGS) --units "$(COV_UNITS)" \
-	  --exclusions $(COV_EXCLUSIONS) --testplan $(COV_TESTPLAN) --root $(ROOT) --out $(COV_BUILD)
+	  --exclusions $(COV_EXCLUSIONS) --testplan $(COV_TESTPLAN) --root $(ROOT) --out $(COV_BUILD) \
+	  --rtl-skip rtl/ceq/
 
 cov-run-%:
 	@mkdir -p $(COV_LOGS)

@@ -62,17 +62,17 @@ class Point:
         return self.path.split("/")[1]
 
 
-def collect(merged, root):
-    """Code points of rtl/ by source location, summed over instances, and cover points by name."""
+def collect(merged, root, cover_file="dv/sva/kpd_cover.sv", rtl_paths=("rtl/",), rtl_skip=()):
+    """Code points of the RTL by source location, summed over instances, and cover points by name."""
     points = {}
     covers = collections.Counter()
     for fields, count in read_points(merged):
         path = os.path.relpath(fields.get("f", ""), root)
         kind = fields.get("t")
-        if kind == "user" and path == "dv/sva/kpd_cover.sv":
+        if kind == "user" and path == cover_file:
             covers[fields.get("o")] += count
             continue
-        if kind not in KINDS or not path.startswith("rtl/"):
+        if kind not in KINDS or not path.startswith(tuple(rtl_paths)) or path.startswith(tuple(rtl_skip)):
             continue
         key = (path, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
         if key not in points:
@@ -237,7 +237,7 @@ def report(args):
         return finish(results, args)
     verdict("merge", True, f"{len(data)} data files")
 
-    points, covers = collect(merged, args.root)
+    points, covers = collect(merged, args.root, args.cover_file, args.rtl.split(), args.rtl_skip.split())
     rules = read_exclusions(args.exclusions, failures)
     sources = apply_exclusions(points, rules, args.root)
     for message in failures:
@@ -286,14 +286,14 @@ def report(args):
     lines += ["", "Cover points"]
     for name in planned:
         if name not in covers:
-            verdict(f"cover_{name}", False, "not defined in dv/sva/kpd_cover.sv or not built")
+            verdict(f"cover_{name}", False, f"not defined in {args.cover_file} or not built")
         elif covers[name] == 0:
             verdict(f"cover_{name}", False, "never hit")
         else:
             verdict(f"cover_{name}", True)
         lines.append(f"{name:36s} {covers.get(name, 0)}")
     for name in sorted(set(covers) - set(planned)):
-        verdict(f"cover_{name}", False, "defined in dv/sva/kpd_cover.sv but not in the test plan")
+        verdict(f"cover_{name}", False, f"defined in {args.cover_file} but not in the test plan")
 
     for kind in KINDS:
         hit, count = total[kind]
@@ -337,6 +337,10 @@ def main():
     checker.add_argument("--testplan", required=True)
     checker.add_argument("--root", required=True)
     checker.add_argument("--out", required=True)
+    checker.add_argument("--cover-file", default="dv/sva/kpd_cover.sv",
+                         help="file of the cover points, relative to the root")
+    checker.add_argument("--rtl", default="rtl/", help="RTL folders or files measured, space separated")
+    checker.add_argument("--rtl-skip", default="", help="RTL folders or files left out, space separated")
     args = parser.parse_args()
     if args.action == "wrap":
         return wrap(args)

@@ -14,6 +14,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 UNITS = ["cfg", "plan", "llrbuf", "sched", "gather", "rr", "scl", "crc"]
+# the channel estimator's units share rtl/ceq; a file belongs to the unit its name starts with
+CEQ_UNITS = ["ceq_cfg", "ceq_in", "ceq_dmrs", "ceq_est", "ceq_noise", "ceq_eq", "ceq_pack"]
+BLOCKS = {"engine": UNITS, "ceq": CEQ_UNITS}
 WAIVER_LIMIT = 2
 
 # fixed operator list, in the order the draw tries them
@@ -353,7 +356,25 @@ def scan_file(path):
 
 
 def unit_of(path):
-    return pathlib.PurePosixPath(path).parts[1]
+    parts = pathlib.PurePosixPath(path).parts
+    if parts[1] != "ceq":
+        return parts[1]
+    stem = pathlib.PurePosixPath(path).stem
+    for unit in CEQ_UNITS:
+        if stem == f"kpd_{unit}" or stem.startswith(f"kpd_{unit}_"):
+            return unit
+    return "ceq_top"
+
+
+def unit_files(unit):
+    if unit in CEQ_UNITS:
+        folder = ROOT / "rtl" / "ceq"
+        return sorted(p for p in folder.glob("*.v") if unit_of(str(p.relative_to(ROOT))) == unit)
+    return sorted((ROOT / "rtl" / unit).glob("*.v"))
+
+
+def block_of(unit):
+    return "ceq" if unit in CEQ_UNITS else "engine"
 
 
 def test_target(unit):
@@ -466,8 +487,9 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in existing} | {(row["file"], row["old"]) for row in existing}
 
     candidates = {}
-    for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+    units = BLOCKS[args.block]
+    for unit in units:
+        for path in unit_files(unit):
             for candidate in scan_file(path):
                 key = f"{candidate['file']}:{candidate['line']}"
                 if not {(candidate["file"], candidate["line"]), (candidate["file"], candidate["text"])} & taken:
@@ -475,7 +497,7 @@ def draw(args):
     by_kind = {kind: sorted(k for k, c in candidates.items() if c["kind"] == kind)
                for kind in ("control", "data")}
     for kind, keys in by_kind.items():
-        per_unit = {unit: sum(1 for k in keys if unit_of(k) == unit) for unit in UNITS}
+        per_unit = {unit: sum(1 for k in keys if unit_of(k) == unit) for unit in units}
         print(f"draw: {len(keys)} {kind} candidates " + " ".join(f"{u}={n}" for u, n in per_unit.items()))
     quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
     order = {kind: shuffle(keys, args.seed, kind, folder) for kind, keys in by_kind.items() if keys}
@@ -485,7 +507,7 @@ def draw(args):
 
     # one line per unit first, then fill each kind in shuffled order
     picked = {"control": [], "data": []}
-    for position, unit in enumerate(u for u in UNITS if any(unit_of(k) == u for k in candidates)):
+    for position, unit in enumerate(u for u in units if any(unit_of(k) == u for k in candidates)):
         preferred = ["control", "data"] if position % 2 == 0 else ["data", "control"]
         for kind in preferred:
             if len(picked[kind]) >= quota[kind]:
@@ -505,7 +527,7 @@ def draw(args):
     next_number = max(numbers, default=0) + 1
     rows = []
     keys = sorted(picked["control"] + picked["data"],
-                  key=lambda k: (UNITS.index(unit_of(k)), k.split(":")[0], int(k.split(":")[1])))
+                  key=lambda k: (units.index(unit_of(k)), k.split(":")[0], int(k.split(":")[1])))
     for key in keys:
         candidate = candidates[key]
         number = next_number + len(rows)
@@ -581,11 +603,11 @@ def run_command(command, log, timeout, cwd=None):
 
 
 def lint_command(folder, file):
-    unit = unit_of(file)
+    folder_name = pathlib.PurePosixPath(file).parts[1]
     module = pathlib.PurePosixPath(file).stem
     return ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            f"-I{folder}/rtl/common", f"-I{folder}/rtl/tables",
-            "-y", f"{folder}/rtl/{unit}", "-y", f"{folder}/rtl/common",
+            f"-I{folder}/rtl/common", f"-I{folder}/rtl/tables", f"-I{folder}/rtl/ceq",
+            "-y", f"{folder}/rtl/{folder_name}", "-y", f"{folder}/rtl/common",
             "--top-module", module, f"{folder}/{file}"]
 
 
@@ -663,7 +685,7 @@ def run(args):
             print("FAIL mutants: no units selected")
             print("0 passed, 1 failed")
             return 1
-        unknown = [u for u in units if u not in UNITS]
+        unknown = [u for u in units if u not in UNITS + CEQ_UNITS]
         if unknown:
             raise SystemExit(f"unknown units: {', '.join(unknown)}")
     rows = [row for row in table if units is None or row["unit"] in units]
@@ -671,10 +693,11 @@ def run(args):
     passed = []
     excused = []
 
-    waivers = [row for row in table if row["status"].startswith("waived:")]
-    if len(waivers) > WAIVER_LIMIT:
-        failed.append("waivers")
-        print(f"FAIL waivers: {len(waivers)} rows waived, at most {WAIVER_LIMIT} allowed")
+    for block in BLOCKS:
+        waivers = [row for row in table if row["status"].startswith("waived:") and block_of(row["unit"]) == block]
+        if len(waivers) > WAIVER_LIMIT:
+            failed.append(f"waivers_{block}")
+            print(f"FAIL waivers_{block}: {len(waivers)} rows waived, at most {WAIVER_LIMIT} allowed")
     for row in table:
         status = row["status"]
         if status.startswith(("waived", "equivalent")) and not re.match(r"^(waived|equivalent): \S", status):
@@ -766,6 +789,8 @@ def main():
     drawing = commands.add_parser("draw", help="append newly drawn rows to the table")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--block", choices=sorted(BLOCKS), default="engine",
+                         help="draw from the engine's units or the channel estimator's")
     running = commands.add_parser("run", help="run the table's mutants on copies")
     running.add_argument("--units", help="comma-separated units, default every row")
     running.add_argument("--jobs", type=int, default=0)

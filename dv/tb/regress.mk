@@ -47,6 +47,7 @@ regress-coverage: $(REGRESS_COV_BIN)
 	  >> $(REGRESS_COV_DIR)/logs/regress.log; echo $$? > $(REGRESS_COV_DIR)/logs/regress.rc
 	@tail -2 $(REGRESS_COV_DIR)/logs/regress.log
 	$(PYTHON) $(COV_SCRIPT) report --dat $(REGRESS_COV_DIR)/dat --logs $(REGRESS_COV_DIR)/logs --units regress \
-	  --exclusions $(COV_EXCLUSIONS) --testplan $(COV_TESTPLAN) --root $(ROOT) --out $(REGRESS_COV_DIR)
+	  --exclusions $(COV_EXCLUSIONS) --testplan $(COV_TESTPLAN) --root $(ROOT) --out $(REGRESS_COV_DIR) \
+	  --rtl-skip rtl/ceq/
 
 FORCE:

@@ -34,8 +34,8 @@ CEQ_RUN         := $(CEQ_PY) $(CEQ_SCRIPTS)/run_ceq_cases.py --jobs $(CEQ_JOBS)
 .PHONY: test-ceq-model test-ceq-top test-ceq-top-sim regress-ceq-ci regress-ceq cov-ceq-top \
         ceq-cases
 
-# The lead's file list names the unit tops; files not written yet are left
-# out here so that the build reports the missing modules by name.
+# Files of the list that are missing are left out here, so that the build
+# reports the missing modules by name.
 $(CEQ_RTL_F): $(wildcard $(ROOT)/rtl/kpd_ceq.f) FORCE
 	@mkdir -p $(CEQ_TB_BUILD)
 	@sed -e '/^\s*$$/d' -e '/^#/d' $(ROOT)/rtl/kpd_ceq.f | while read f; do \
@@ -66,9 +66,9 @@ $(CEQ_TB_BUILD)/obj/Vtb_ceq_top: $(CEQ_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB
 	  || { grep -m 20 '%Error' $(CEQ_TB_BUILD)/verilate.log; \
 	       echo "FAIL ceq_top_build: see $(CEQ_TB_BUILD)/verilate.log"; exit 1; }
 
-$(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top: $(CEQ_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV)
+$(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top: $(CEQ_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV) $(ROOT)/dv/sva/kpd_ceq_cover.sv
 	@mkdir -p $(CEQ_TB_BUILD)
-	@$(VERILATOR) $(CEQ_VFLAGS) --coverage --Mdir $(CEQ_TB_BUILD)/cov_obj -o Vtb_ceq_top \
+	@$(VERILATOR) $(CEQ_VFLAGS) --coverage-line --coverage-user $(ROOT)/dv/sva/kpd_ceq_cover.sv --Mdir $(CEQ_TB_BUILD)/cov_obj -o Vtb_ceq_top \
 	  > $(CEQ_TB_BUILD)/verilate_cov.log 2>&1 \
 	  || { grep -m 20 '%Error' $(CEQ_TB_BUILD)/verilate_cov.log; \
 	       echo "FAIL ceq_top_cov_build: see $(CEQ_TB_BUILD)/verilate_cov.log"; exit 1; }

@@ -1,0 +1,125 @@
+kpd_ceq test plan
+=================
+
+The channel estimator is checked at three levels. Each unit has a bench of
+its own with a reference written from the specification, and a bound
+checker. The top-level testbench drives ``kpd_ceq_top`` from a stimulus file,
+records everything that crosses its ports with the cycle, and compares every
+LLR beat, register read and counter with the bit-exact model
+(``dv/ceq/model/ceq_model.py``), which is written from the specification
+alone. The chain test connects ``kpd_ceq_top`` to ``kpd_top`` and checks that
+the engine finds the transmitted DCIs. Expected values always come from the
+models, from py3gpp or from the transmitted data, never from the RTL.
+
+The REs of the top-level scenarios come from a transmitter model: random QPSK,
+the PDCCH DMRS from py3gpp's ``nrPRBS``, a per-antenna channel (AWGN, and a
+static multipath response per antenna) and a per-bundle or per-block
+precoder phase. Every scenario runs under Verilator (``make test-ceq-top``)
+and under the simulator (``make test-ceq-top-sim``).
+
+Coverage
+--------
+
+``make coverage-ceq`` builds every unit bench and the top-level testbench
+again with line, branch and cover-point coverage, runs them and merges the
+data. Only files under ``rtl/ceq`` count, and the target is 90 % of the lines
+and branches. Exclusions are listed in ``dv/ceq/cov/exclusions.txt``, each
+with its reason. The cover points are ``cover property`` statements in
+``dv/sva/kpd_ceq_cover.sv``, bound into ``kpd_ceq_top``, so only the
+top-level testbench can hit them. Every cover point in the tables below must
+be hit.
+
+Input and framing
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Runs, whole-PRB release, unit boundaries for every bundle width and granularity
+     - ``ceq_in/*``, top ``bundle_ld``, ``gran_contiguous``, ``gaps_holes``, ``multi_run``, ``formal-ceq``
+     - ``ceq_unit_mid_run``, ``ceq_unit_one_prb``
+   * - Dropped runs (disabled cell, invalid descriptor, CTRL.ENABLE clear)
+     - ``ceq_in/*``, top ``err_dropped``
+     - ``ceq_dropped_run``
+   * - Framing errors and key changes
+     - ``ceq_in/*``, top ``err_group``, ``err_prb``, ``err_run_end``, ``err_key_change``, ``c4_missing_group``
+     - ``ceq_framing``
+   * - Overlap bitmap and the zero-REG symbol close
+     - ``ceq_in/*``, top ``err_overlap``, ``overlap_orders``, ``c2_overlap_order``
+     - ``ceq_overlap``, ``ceq_marker_zero_reg``, ``ceq_marker_no_prb``, ``ceq_run_tlast_prb``
+   * - DMRS RB index from common RB 0 and from the CORESET's first RB, N_ID and position extremes
+     - ``ceq_dmrs/*`` (against py3gpp ``nrPRBS``), top ``coreset0_ref``, ``nid_extremes``
+     -
+   * - COMMIT at once, at the slot boundary, in the cycle of a first beat and either side of it
+     - ``ceq_in/*``, ``ceq_cfg/*``, top ``commit_at_once``, ``commit_align``, ``commit_after_tlast``, ``c5_commit_slot``
+     - ``ceq_commit_take``, ``ceq_commit_take_open``
+
+Estimation and equalization
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - LS signs, smoothing widths 1 to 7 truncated at unit edges, interpolation
+     - ``ceq_est/*``, top ``c1_ls_signs``, ``width``, ``test-ceq-model`` (signs against py3gpp ``nrSymbolDemodulate``)
+     - ``ceq_width_1``, ``ceq_width_3``, ``ceq_width_5``, ``ceq_width_7``
+   * - One, two and four antennas
+     - ``ceq_eq/*``, top ``antennas``
+     - ``ceq_antennas_1``, ``ceq_antennas_2``, ``ceq_antennas_4``
+   * - Noise tracker, floor, scale division, update wait
+     - ``ceq_noise/*``, top ``noise_tracker``, ``err_noise_floor``, ``first_beat_wait``
+     - ``ceq_noise_floor``, ``ceq_update_wait``
+   * - Saturation and its counter
+     - ``ceq_eq/*``, top ``err_saturation``
+     - ``ceq_saturated``
+
+Output, registers and resets
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Packing into the engine's beats, beats across two PRBs, short beats, tlast
+     - ``ceq_pack/*``, every top-level scenario, ``test-ceq-chain``
+     - ``ceq_beat_two_prbs``, ``ceq_beat_short``, ``ceq_beat_tlast``
+   * - Output backpressure and the credit stall
+     - ``ceq_pack/*``, top ``backpressure_random``, ``backpressure_stall``, ``formal-ceq``
+     - ``ceq_output_backpressure``, ``ceq_credit_stall``
+   * - Register map, access types, counters, interrupt
+     - ``ceq_cfg/*``, top ``registers``, ``counter_saturation``, ``status_open``
+     - ``ceq_irq``
+   * - Reset in mid-traffic, an access and a beat in the first cycle after it
+     - top ``reset_mid``, ``reset_first_cycle``
+     - ``ceq_reset_mid_run``
+
+Random and performance runs
+---------------------------
+
+``make regress-ceq-ci`` runs seeds 1 to 20 of the constrained-random
+generator in every ``make test``. Each seed draws cells, antenna counts,
+descriptors, run shapes, errors, output backpressure and COMMIT writes.
+``make regress-ceq SEEDS=N`` runs more seeds outside CI.
+
+The budgets of the specification are measured by ``make perf-ceq-throughput``
+(one beat a cycle with any gap pattern, ``tready``-low cycles by cause and
+the noise-update wait), ``make perf-ceq-latency`` (run end to last LLR) and
+``make perf-ceq-load`` (four mu = 3 cells symbol by symbol). Each compares
+the LLR beats it gets with the model.
+
+The chain test (``make test-ceq-chain``) encodes DCIs with the engine
+testbench's encoder, maps them with their DMRS into the CORESETs of a cell
+with two antennas and a cell with four, passes them through a multipath
+channel with noise at a moderate SNR, and checks that the engine finds every
+DCI with the right fields and nothing else.
