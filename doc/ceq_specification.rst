@@ -312,11 +312,13 @@ reserves one credit for the beat, or two for a beat with ``tlast``. A beat
 that is dropped at the input returns its credits a few cycles later, when the
 framing stage has decided (a dropped ``tlast`` beat keeps two for its close
 marker). Each released group carries its
-credits to the packer, and a close marker carries two. The packer returns
-credits as beats leave the FIFO, and at the end of each run (and after each
-close marker) it returns the credits that the run carried but did not use.
-A run of ``k`` groups sends at most ``k`` beats, and a marker two, so the
-FIFO never overflows. ``kpd_ceq_in`` lowers ``s_axis_re_tready`` for want of
+credits to the packer, and a close marker carries two. When the packer has
+packed a token, it keeps one credit for every beat that the token starts (two
+for a close marker with a PRB) and returns the rest at once. It returns the
+kept credits as the beats leave the FIFO. A run of ``k`` groups starts at most
+``k`` beats, so the FIFO never overflows. Returning the unused credits only
+at the end of a run would not work, because a run of more than about 68
+contiguous PRBs would use up the 128 credits before its end. ``kpd_ceq_in`` lowers ``s_axis_re_tready`` for want of
 credit only while the output is backpressured.
 
 The units after ``kpd_ceq_in`` never stall. ``kpd_ceq_est`` holds the groups

@@ -15,7 +15,7 @@ reported but does not fail the run.
      - Reason
    * - synthesis-margin
      - weakness
-     - ``make synth`` of the whole block meets 450 MHz with 16.2 ps to spare on the netlist and 5 ps on the estimate with wires and clock tree. A run on the RTL just before the last decoder change missed by 114.7 ps on a ``kpd_gather`` path whose RTL had not changed, so the result of the whole block moves by over 100 ps between runs. It does not block the release, because every unit's layout (``make pnr``) closes with at least 70.5 ps of setup slack at WC and the release RTL meets the clock, but a change anywhere in the block must be followed by ``make synth``.
+     - ``make synth`` of the whole block misses 450 MHz on the current RTL: the netlist by 32.1 ps on 48 endpoints of a ``kpd_sched`` path (``sel_reg`` to the descriptor macro address), with 5 ps to spare on the estimate with wires and clock tree. The run before, on RTL that differed only in a decoder change, missed by 11.6 ps on 32 endpoints of a ``kpd_rr`` path, with 18 ps on the estimate. The decoder path from the sorter to the partial sums and the gather walk path were restructured, and in both runs ``kpd_scl`` keeps at least 53.0 ps and ``kpd_gather`` at least 242.2 ps on the netlist. Synthesis trades all spare time for area, though (the block came out 8.7% smaller), so the worst path of the block stays within a few ps of the clock and moves between units from run to run: the ``kpd_rr`` and ``kpd_sched`` paths above had over 200 ps in the release run. The 100 ps on the netlist and 50 ps on the estimate that were asked for need a margin given to synthesis in ``tools/`` and shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc`` (``syn/README.rst``, Margin). Every unit's layout (``make pnr``) closes with positive setup and hold slack at WC and BC, but the synthesis target of the release checks is missed, and whether that blocks the release is open.
    * - bler-reference
      - weakness
      - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``). It does not block the release, because the model is within 0.25 dB of both references at every point.
@@ -31,3 +31,15 @@ reported but does not fail the run.
    * - gls-port-level
      - weakness
      - The netlist test (``make gls``) sees the synthesized block at its ports only. It runs without the bound checker, the internal channel checks and the timing checks of the top-level testbench, matches results within a drain in any order, and takes 15 of the 29 cases (the others reset the block mid-run or read registers that only the running model predicts). Unknown values are checked only by ``make gls-reset``, which runs no traffic. It does not block the release, because each routed unit is proved equal to its RTL (``make equiv``), and the RTL runs every check.
+   * - formal_ceq_fault_order_skip_reorder
+     - test
+     - The planted fault that lets an output entry of ``kpd_ceq_pack`` skip ahead of an older one in the RAM is not caught by the order proof of ``make formal-ceq``. The RAM is first written about 25 cycles after reset, and bounded model checking reaches 22 to 23 cycles in its 5 minutes (``ceq_formal.rst``). The simulator form of the same property catches it (``make formal-ceq-sim``), and every top-level test and seed compares the output order with the model.
+   * - ceq-proof-depth
+     - weakness
+     - Of the channel estimator's properties, six are proved unbounded on the reduced model (8 credits, two cells, PRBs 0 to 7). The rest, among them the FIFO bound, credit conservation, token order within a PRB and whole-PRB release, are bounded at depths 14 and 15, about one to three PRBs after reset (``make formal-ceq``, ``ceq_formal.rst``). Longer traffic is checked by the same properties as assertions in the simulator and by the top-level tests.
+   * - ram_drain_with_input_contiguous
+     - test
+     - The packer's unit test expects one output beat a cycle while its FIFO holds beats and the output is ready. After the output has been stopped until the credits ran out and input goes on, the FIFO drains at one beat a cycle less the rate of new beats (265 beats in 409 cycles), because reads and writes share the single port of the RAM macro (``make test-ceq_pack``). The block's own targets are met: the input takes a beat a cycle with the output ready (``make perf-ceq-throughput``), and the output needs at most three beats in eight. Two RAM banks, or a two-port RAM wrapper, would remove it.
+   * - ram_drain_with_input_single_prb
+     - test
+     - The same with runs of one PRB: 153 beats in 186 cycles (``make test-ceq_pack``), for the same reason.

@@ -8,8 +8,8 @@ CEQ_MODEL_BUILD := $(ROOT)/build/ceq_model
 CEQ_SCENARIOS   := $(sort $(wildcard $(ROOT)/dv/tests/cases/ceq/*.json))
 CEQ_CASE_DIR    := $(CEQ_TB_BUILD)/cases
 CEQ_CASES       := $(patsubst $(ROOT)/dv/tests/cases/ceq/%.json,$(CEQ_CASE_DIR)/%.stim,$(CEQ_SCENARIOS))
-CEQ_RTL_F       := $(CEQ_TB_BUILD)/rtl.f
-CEQ_RTL_INC     := $(ROOT)/rtl/ceq $(ROOT)/rtl/common
+CEQ_TB_RTL_F       := $(CEQ_TB_BUILD)/rtl.f
+CEQ_TB_INC     := $(ROOT)/rtl/ceq $(ROOT)/rtl/common
 CEQ_SVA         := $(sort $(wildcard $(ROOT)/dv/sva/kpd_ceq_*_checker.sv))
 CEQ_TB_SV       := $(CEQ_TB_DIR)/tb_ceq_top.sv
 CEQ_RTL_SRC     := $(wildcard $(ROOT)/rtl/ceq/*.v $(ROOT)/rtl/ceq/*.vh $(ROOT)/rtl/common/*.v) \
@@ -23,10 +23,10 @@ CEQ_SEEDS       := $(shell seq 1 $(or $(SEEDS),20))
 CEQ_VFLAGS      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --top-module tb_ceq_top -j $(CEQ_JOBS) \
                    --x-initial unique --x-assign unique \
-                   $(addprefix -I,$(CEQ_RTL_INC)) -y $(ROOT)/rtl/ceq -y $(ROOT)/rtl/common \
-                   -f $(CEQ_RTL_F) $(CEQ_SVA) $(CEQ_TB_SV)
+                   $(addprefix -I,$(CEQ_TB_INC)) -y $(ROOT)/rtl/ceq -y $(ROOT)/rtl/common \
+                   -f $(CEQ_TB_RTL_F) $(CEQ_SVA) $(CEQ_TB_SV)
 CEQ_RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(CEQ_SEED)
-CEQ_SIM_CMD     := $(call SIM_TB,$(CEQ_RTL_INC),-f $(CEQ_RTL_F) -y $(ROOT)/rtl/ceq \
+CEQ_SIM_CMD     := $(call SIM_TB,$(CEQ_TB_INC),-f $(CEQ_TB_RTL_F) -y $(ROOT)/rtl/ceq \
                    -y $(ROOT)/rtl/common $(CEQ_SVA) $(CEQ_TB_SV),tb_ceq_top,$(CEQ_SEED))
 CEQ_PY          := CEQ_GOLD_CACHE=$(CEQ_MODEL_BUILD)/gold $(PYTHON)
 CEQ_RUN         := $(CEQ_PY) $(CEQ_SCRIPTS)/run_ceq_cases.py --jobs $(CEQ_JOBS)
@@ -36,7 +36,7 @@ CEQ_RUN         := $(CEQ_PY) $(CEQ_SCRIPTS)/run_ceq_cases.py --jobs $(CEQ_JOBS)
 
 # Files of the list that are missing are left out here, so that the build
 # reports the missing modules by name.
-$(CEQ_RTL_F): $(wildcard $(ROOT)/rtl/kpd_ceq.f) FORCE
+$(CEQ_TB_RTL_F): $(wildcard $(ROOT)/rtl/kpd_ceq.f) FORCE
 	@mkdir -p $(CEQ_TB_BUILD)
 	@sed -e '/^\s*$$/d' -e '/^#/d' $(ROOT)/rtl/kpd_ceq.f | while read f; do \
 	  if [ -f $(ROOT)/$$f ]; then echo $(ROOT)/$$f; else echo "missing RTL file $$f" >&2; fi; \
@@ -59,14 +59,14 @@ test-ceq-model:
 	if [ $$status = 0 ]; then echo "PASS test-ceq-model"; else echo "FAIL test-ceq-model"; fi; \
 	exit $$status
 
-$(CEQ_TB_BUILD)/obj/Vtb_ceq_top: $(CEQ_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV)
+$(CEQ_TB_BUILD)/obj/Vtb_ceq_top: $(CEQ_TB_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV)
 	@mkdir -p $(CEQ_TB_BUILD)
 	@$(VERILATOR) $(CEQ_VFLAGS) --Mdir $(CEQ_TB_BUILD)/obj -o Vtb_ceq_top \
 	  > $(CEQ_TB_BUILD)/verilate.log 2>&1 \
 	  || { grep -m 20 '%Error' $(CEQ_TB_BUILD)/verilate.log; \
 	       echo "FAIL ceq_top_build: see $(CEQ_TB_BUILD)/verilate.log"; exit 1; }
 
-$(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top: $(CEQ_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV) $(ROOT)/dv/sva/kpd_ceq_cover.sv
+$(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top: $(CEQ_TB_RTL_F) $(CEQ_RTL_SRC) $(CEQ_SVA) $(CEQ_TB_SV) $(ROOT)/dv/sva/kpd_ceq_cover.sv
 	@mkdir -p $(CEQ_TB_BUILD)
 	@$(VERILATOR) $(CEQ_VFLAGS) --coverage-line --coverage-user $(ROOT)/dv/sva/kpd_ceq_cover.sv --Mdir $(CEQ_TB_BUILD)/cov_obj -o Vtb_ceq_top \
 	  > $(CEQ_TB_BUILD)/verilate_cov.log 2>&1 \
@@ -79,7 +79,7 @@ test-ceq-top: ceq-cases
 	  --cmd "$(CEQ_TB_BUILD)/obj/Vtb_ceq_top $(CEQ_RUNFLAGS)" $(CEQ_CASES) \
 	  && echo "PASS test-ceq-top" || { echo "FAIL test-ceq-top"; exit 1; }
 
-test-ceq-top-sim: ceq-cases $(CEQ_RTL_F)
+test-ceq-top-sim: ceq-cases $(CEQ_TB_RTL_F)
 	@$(CEQ_RUN) --label test-ceq-top-sim --out $(CEQ_TB_BUILD)/sim_runs \
 	  --cmd "$(CEQ_SIM_CMD)" $(CEQ_CASES) \
 	  && echo "PASS test-ceq-top-sim" || { echo "FAIL test-ceq-top-sim"; exit 1; }
