@@ -37,6 +37,16 @@ The two lists are shuffled by GNU ``shuf`` with ``--random-source`` fed from
 a byte stream derived from the seed, so the same seed on the same RTL always
 gives the same rows. The seed is kept in every row.
 
+The channel estimator's 30 rows, M32 to M61, were drawn the same way from
+the seven units of ``rtl/ceq``, where a file belongs to the unit its name
+starts with (``kpd_ceq_in_frame.v`` to ``ceq_in``), and the top level is
+left out::
+
+   python3 dv/scripts/mutants.py draw --count 30 --seed 20261222 --block ceq
+
+Each of them runs against its unit's own test (``test-ceq_in`` and so on).
+The waiver limit of two rows holds for each block on its own.
+
 Operators
 ---------
 
@@ -495,3 +505,303 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - test-cfg
      - 20261221
      - killed
+   * - M32
+     - ``rtl/ceq/kpd_ceq_cfg.v``
+     - 178
+     - ceq_cfg
+     - data
+     - ``if (global_addr == `KPD_CEQ_REG_NOISE_FLOOR) noise_floor_reg <= wdata_reg;``
+     - ``if (global_addr != `KPD_CEQ_REG_NOISE_FLOOR) noise_floor_reg <= wdata_reg;``
+     - test-ceq_cfg
+     - 20261222
+     - not yet run
+   * - M33
+     - ``rtl/ceq/kpd_ceq_cfg.v``
+     - 269
+     - ceq_cfg
+     - control
+     - ``end else if (ev_framing[c] && framing_reg != COUNT16_MAX) begin``
+     - ``end else if (ev_framing[c] && framing_reg == COUNT16_MAX) begin``
+     - test-ceq_cfg
+     - 20261222
+     - not yet run
+   * - M34
+     - ``rtl/ceq/kpd_ceq_in_check.v``
+     - 332
+     - ceq_in
+     - data
+     - ``wire [RB_W-1:0] s2_rb = (r2_ref_reg == `KPD_CEQ_REF_CORESET) ?``
+     - ``wire [RB_W-1:0] s2_rb = (r2_ref_reg != `KPD_CEQ_REF_CORESET) ?``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M35
+     - ``rtl/ceq/kpd_ceq_in_entry.v``
+     - 107
+     - ceq_in
+     - data
+     - ``wire in_key_change = open_reg & ~key_same;``
+     - ``wire in_key_change = open_reg | ~key_same;``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M36
+     - ``rtl/ceq/kpd_ceq_in_entry.v``
+     - 124
+     - ceq_in
+     - control
+     - ``last_group_reg   <= {GROUP_W{1'b0}};``
+     - ``last_group_reg   <= {GROUP_W{1'b1}};``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M37
+     - ``rtl/ceq/kpd_ceq_in_entry.v``
+     - 153
+     - ceq_in
+     - control
+     - ``s0_valid_reg <= take_beat | (s0_valid_reg & ~s0_go);``
+     - ``s0_valid_reg <= take_beat | (s0_valid_reg | ~s0_go);``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M38
+     - ``rtl/ceq/kpd_ceq_in_entry.v``
+     - 202
+     - ceq_in
+     - data
+     - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b0}};``
+     - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M39
+     - ``rtl/ceq/kpd_ceq_in_frame.v``
+     - 229
+     - ceq_in
+     - control
+     - ``wr_ptr_reg <= {(QUEUE_W + 1) {1'b0}};``
+     - ``wr_ptr_reg <= {(QUEUE_W + 1) {1'b1}};``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M40
+     - ``rtl/ceq/kpd_ceq_in_frame.v``
+     - 253
+     - ceq_in
+     - control
+     - ``end else if (found_valid && found_tag == entry[QUEUE_W-1:0]) begin``
+     - ``end else if (found_valid || found_tag == entry[QUEUE_W-1:0]) begin``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M41
+     - ``rtl/ceq/kpd_ceq_in_out.v``
+     - 90
+     - ceq_in
+     - data
+     - ``wire               start = ~busy_reg & head_valid;``
+     - ``wire               start = ~busy_reg | head_valid;``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M42
+     - ``rtl/ceq/kpd_ceq_in_out.v``
+     - 149
+     - ceq_in
+     - control
+     - ``zero_valid_reg <= 1'b0;``
+     - ``zero_valid_reg <= 1'b1;``
+     - test-ceq_in
+     - 20261222
+     - not yet run
+   * - M43
+     - ``rtl/ceq/kpd_ceq_dmrs.v``
+     - 69
+     - ceq_dmrs
+     - data
+     - ``gold_power[GOLD_W*k+:GOLD_W] = {^(unit[3:0] & taps), unit[GOLD_W-1:1]};``
+     - ``gold_power[GOLD_W*k+:GOLD_W] = {^(unit[3:0] | taps), unit[GOLD_W-1:1]};``
+     - test-ceq_dmrs
+     - 20261222
+     - not yet run
+   * - M44
+     - ``rtl/ceq/kpd_ceq_dmrs.v``
+     - 99
+     - ceq_dmrs
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - test-ceq_dmrs
+     - 20261222
+     - not yet run
+   * - M45
+     - ``rtl/ceq/kpd_ceq_est_queue.v``
+     - 124
+     - ceq_est
+     - control
+     - ``wr_ptr_reg <= {DEPTH_W{1'b0}};``
+     - ``wr_ptr_reg <= {DEPTH_W{1'b1}};``
+     - test-ceq_est
+     - 20261222
+     - not yet run
+   * - M46
+     - ``rtl/ceq/kpd_ceq_est_smooth.v``
+     - 87
+     - ceq_est
+     - data
+     - ``sat_h = {1'b0, {(LS_W - 1) {1'b1}}};``
+     - ``sat_h = {1'b0, {(LS_W - 1) {1'b0}}};``
+     - test-ceq_est
+     - 20261222
+     - not yet run
+   * - M47
+     - ``rtl/ceq/kpd_ceq_est_smooth.v``
+     - 277
+     - ceq_est
+     - data
+     - ``s3_slice_cur_reg[part*SLICES+slice]  <= slice_cur[part*SLICES+slice];``
+     - ``s3_slice_cur_reg[part*SLICES+slice]  <= slice_cur[part*SLICES-slice];``
+     - test-ceq_est
+     - 20261222
+     - not yet run
+   * - M48
+     - ``rtl/ceq/kpd_ceq_noise_cell.v``
+     - 131
+     - ceq_noise
+     - control
+     - ``{CNT_W{1'b0}});``
+     - ``{CNT_W{1'b1}});``
+     - test-ceq_noise
+     - 20261222
+     - not yet run
+   * - M49
+     - ``rtl/ceq/kpd_ceq_noise_cell.v``
+     - 238
+     - ceq_noise
+     - control
+     - ``end else if (close_apply & ~meas_zero_reg & ~superseded_reg) begin``
+     - ``end else if (close_apply | ~meas_zero_reg & ~superseded_reg) begin``
+     - test-ceq_noise
+     - 20261222
+     - not yet run
+   * - M50
+     - ``rtl/ceq/kpd_ceq_noise_cell.v``
+     - 286
+     - ceq_noise
+     - control
+     - ``ready_reg <= ready_reg - {{(REQ_W - 1) {1'b0}}, update_done} +``
+     - ``ready_reg <= ready_reg - {{(REQ_W - 1) {1'b1}}, update_done} +``
+     - test-ceq_noise
+     - 20261222
+     - not yet run
+   * - M51
+     - ``rtl/ceq/kpd_ceq_noise_div.v``
+     - 85
+     - ceq_noise
+     - data
+     - ``diff = {(diff_low[LOW_W] ? diff_high_borrow : diff_high), diff_low[LOW_W-1:0]};``
+     - ``diff = {(diff_low[LOW_W] ? diff_high : diff_high_borrow), diff_low[LOW_W-1:0]};``
+     - test-ceq_noise
+     - 20261222
+     - not yet run
+   * - M52
+     - ``rtl/ceq/kpd_ceq_noise_scale.v``
+     - 162
+     - ceq_noise
+     - data
+     - ``assign scale_mant = zero_div_reg ? {SCALE_W{1'b0}} :``
+     - ``assign scale_mant = zero_div_reg ? {SCALE_W{1'b1}} :``
+     - test-ceq_noise
+     - 20261222
+     - not yet run
+   * - M53
+     - ``rtl/ceq/kpd_ceq_eq.v``
+     - 186
+     - ceq_eq
+     - data
+     - ``{SLICE_W{1'b0}};``
+     - ``{SLICE_W{1'b1}};``
+     - test-ceq_eq
+     - 20261222
+     - not yet run
+   * - M54
+     - ``rtl/ceq/kpd_ceq_eq.v``
+     - 205
+     - ceq_eq
+     - data
+     - ``high_carry = row_sum[SLICE_W-1:LANE_SELECT_W] + row_carry[SLICE_W-1:LANE_SELECT_W] +``
+     - ``high_carry = row_sum[SLICE_W-1:LANE_SELECT_W] - row_carry[SLICE_W-1:LANE_SELECT_W] +``
+     - test-ceq_eq
+     - 20261222
+     - not yet run
+   * - M55
+     - ``rtl/ceq/kpd_ceq_eq.v``
+     - 312
+     - ceq_eq
+     - data
+     - ``prod_iq_reg[SLICES*lane+2] <= lane_product(h_i, y_q_high, 1'b1);``
+     - ``prod_iq_reg[SLICES*lane+2] <= lane_product(h_i, y_q_high, 1'b0);``
+     - test-ceq_eq
+     - 20261222
+     - not yet run
+   * - M56
+     - ``rtl/ceq/kpd_ceq_eq.v``
+     - 426
+     - ceq_eq
+     - control
+     - ``end else if (t_wide < T_LOW) begin``
+     - ``end else if (t_wide <= T_LOW) begin``
+     - test-ceq_eq
+     - 20261222
+     - not yet run
+   * - M57
+     - ``rtl/ceq/kpd_ceq_eq.v``
+     - 444
+     - ceq_eq
+     - data
+     - ``if (llr_full > LLR_HIGH) llr_reg[part] <= LLR_HIGH[LLR_W-1:0];``
+     - ``if (llr_full >= LLR_HIGH) llr_reg[part] <= LLR_HIGH[LLR_W-1:0];``
+     - test-ceq_eq
+     - 20261222
+     - not yet run
+   * - M58
+     - ``rtl/ceq/kpd_ceq_pack.v``
+     - 243
+     - ceq_pack
+     - control
+     - ``write_buffer_wr_ptr_reg <= write_buffer_wr_ptr_reg + push_count;``
+     - ``write_buffer_wr_ptr_reg <= write_buffer_wr_ptr_reg - push_count;``
+     - test-ceq_pack
+     - 20261222
+     - not yet run
+   * - M59
+     - ``rtl/ceq/kpd_ceq_pack.v``
+     - 253
+     - ceq_pack
+     - data
+     - ``assign can_skip = ram_empty & ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);``
+     - ``assign can_skip = ram_empty | ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);``
+     - test-ceq_pack
+     - 20261222
+     - not yet run
+   * - M60
+     - ``rtl/ceq/kpd_ceq_pack.v``
+     - 290
+     - ceq_pack
+     - control
+     - ``assign read_buffer_push = do_skip | read_inflight_reg;``
+     - ``assign read_buffer_push = do_skip & read_inflight_reg;``
+     - test-ceq_pack
+     - 20261222
+     - not yet run
+   * - M61
+     - ``rtl/ceq/kpd_ceq_pack.v``
+     - 305
+     - ceq_pack
+     - control
+     - ``read_buffer_count_reg  <= read_buffer_count_reg + {2'b00, read_buffer_push} - {2'b00, read_buffer_pop};``
+     - ``read_buffer_count_reg  <= read_buffer_count_reg - {2'b00, read_buffer_push} - {2'b00, read_buffer_pop};``
+     - test-ceq_pack
+     - 20261222
+     - not yet run
