@@ -615,7 +615,23 @@ BUILD_ERROR = re.compile(r"^%Error(-\w+)?: \S+:\d+:\d+:|Exiting due to|^FAIL bui
                          r"No rule to make target|^\S+\.(cpp|h):\d+:\d+: error:", re.MULTILINE)
 WALL_CLOCK = re.compile(r"timed out", re.IGNORECASE)
 VERDICT = re.compile(r"^(PASS|FAIL) \S+", re.MULTILINE)
+SUMMARY = re.compile(r"%Fatal: .*: Assertion failed in \S+: \S+ unit tests failed$")
 KILL = re.compile(r"^FAIL \S+|Assertion failed|%Fatal|^TIMEOUT$|no progress for \d+ cycles")
+
+
+def known_failures():
+    """Tests listed as known failures; their FAIL lines neither fail a baseline nor kill a mutant."""
+    sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+    from summarize import known_tests
+    return known_tests(ROOT / "doc" / "known_issues.rst")
+
+
+KNOWN = known_failures()
+
+
+def known_line(line):
+    match = re.match(r"^FAIL (\S+?):?(\s|$)", line)
+    return bool(match) and match.group(1) in KNOWN
 
 
 def classify(code, output):
@@ -627,14 +643,20 @@ def classify(code, output):
         line = output[build.start():].splitlines()[0]
         return "no build", line.strip()
     evidence = [line.strip() for line in output.splitlines() if KILL.search(line)]
+    listed = [line for line in evidence if known_line(line)]
+    evidence = [line for line in evidence if not known_line(line)]
+    # A bench's closing "unit tests failed" only repeats its FAIL lines, so
+    # when every FAIL line is a known failure it is no kill of its own.
+    if listed and not any(line.startswith("FAIL ") for line in evidence):
+        evidence = [line for line in evidence if not SUMMARY.search(line)]
     kills = [line for line in evidence if not WALL_CLOCK.search(line)]
     if kills:
         return "killed", kills[0]
     if evidence:
         return "timeout", evidence[0]
     verdicts = VERDICT.findall(output)
-    if code == 0 and "PASS" in verdicts:
-        return "survived", "test passed"
+    if (code == 0 or listed) and "PASS" in verdicts:
+        return "survived", "test passed" + (f" apart from {len(listed)} known failures" if listed else "")
     return "unclassified", f"exit {code} without a verdict, assertion or watchdog line"
 
 

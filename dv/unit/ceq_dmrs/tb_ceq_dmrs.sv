@@ -113,13 +113,13 @@ module tb_ceq_dmrs;
     end
     if (checked == vec_count && vec_count > 0) begin
       $display("ceq_dmrs: %0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "ceq_dmrs: FAIL");
-      $display("ceq_dmrs: PASS");
+      if (failed != 0) $fatal(1, "FAIL ceq_dmrs: %0d vectors wrong", failed);
+      $display("PASS ceq_dmrs");
       $finish;
     end
     if (cycle > WATCHDOG) begin
       $display("ceq_dmrs: %0d passed, %0d failed", passed, failed + vec_count - checked);
-      $fatal(1, "ceq_dmrs: FAIL, watchdog with %0d of %0d answers", checked, vec_count);
+      $fatal(1, "FAIL ceq_dmrs: watchdog with %0d of %0d answers", checked, vec_count);
     end
   end
 

@@ -77,6 +77,8 @@ def main():
     print(f"{args.dir}: {len(outputs)} tokens, {len(noise)} noise events, "
           f"unit latency from ref bits at most {worst} cycles")
     print(f"ceq_est: {checks - min(failed, checks)} passed, {failed} failed")
+    name = "ceq_est_" + os.path.basename(os.path.normpath(args.dir))
+    print(f"{'FAIL' if failed else 'PASS'} {name}")
     return 1 if failed else 0
 
 
