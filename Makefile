@@ -67,7 +67,8 @@ test-tables:
 # fails the run on any failure that the known-issues list does not name.
 LOGS         := $(BUILD)/logs
 CHECK_GROUPS := check-tests check-tests-ceq check-coverage check-formal check-mutants
-MUTANT_UNITS := cfg plan llrbuf sched gather rr scl crc
+MUTANT_UNITS := cfg plan llrbuf sched gather rr scl crc \
+                ceq_cfg ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack
 
 run_logged = ( $(MAKE) --no-print-directory $(1) > $(LOGS)/$(1).log 2>&1; \
                echo $$? > $(LOGS)/$(1).rc; echo "== $(1): exit $$(cat $(LOGS)/$(1).rc)" )

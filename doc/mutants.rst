@@ -514,7 +514,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (global_addr != `KPD_CEQ_REG_NOISE_FLOOR) noise_floor_reg <= wdata_reg;``
      - test-ceq_cfg
      - 20261222
-     - not yet run
+     - killed by test-ceq_cfg (test access_types_and_errors failed)
    * - M33
      - ``rtl/ceq/kpd_ceq_cfg.v``
      - 269
@@ -524,7 +524,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``end else if (ev_framing[c] && framing_reg == COUNT16_MAX) begin``
      - test-ceq_cfg
      - 20261222
-     - not yet run
+     - killed by test-ceq_cfg (test random_30_percent_events failed)
    * - M34
      - ``rtl/ceq/kpd_ceq_in_check.v``
      - 332
@@ -534,7 +534,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wire [RB_W-1:0] s2_rb = (r2_ref_reg != `KPD_CEQ_REF_CORESET) ?``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (test basic runs, both reference points failed)
    * - M35
      - ``rtl/ceq/kpd_ceq_in_entry.v``
      - 107
@@ -544,7 +544,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wire in_key_change = open_reg | ~key_same;``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (assertion a_ring_room)
    * - M36
      - ``rtl/ceq/kpd_ceq_in_entry.v``
      - 124
@@ -554,7 +554,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``last_group_reg   <= {GROUP_W{1'b1}};``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - survived test-ceq_in
    * - M37
      - ``rtl/ceq/kpd_ceq_in_entry.v``
      - 153
@@ -564,7 +564,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``s0_valid_reg <= take_beat | (s0_valid_reg | ~s0_go);``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (assertion a_credit_range)
    * - M38
      - ``rtl/ceq/kpd_ceq_in_entry.v``
      - 202
@@ -574,7 +574,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - survived test-ceq_in
    * - M39
      - ``rtl/ceq/kpd_ceq_in_frame.v``
      - 229
@@ -584,7 +584,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wr_ptr_reg <= {(QUEUE_W + 1) {1'b1}};``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (assertion a_queue_room)
    * - M40
      - ``rtl/ceq/kpd_ceq_in_frame.v``
      - 253
@@ -594,7 +594,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``end else if (found_valid || found_tag == entry[QUEUE_W-1:0]) begin``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (assertion a_group_next)
    * - M41
      - ``rtl/ceq/kpd_ceq_in_out.v``
      - 90
@@ -604,7 +604,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wire               start = ~busy_reg | head_valid;``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - killed by test-ceq_in (assertion a_whole)
    * - M42
      - ``rtl/ceq/kpd_ceq_in_out.v``
      - 149
@@ -614,7 +614,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``zero_valid_reg <= 1'b1;``
      - test-ceq_in
      - 20261222
-     - not yet run
+     - survived test-ceq_in
    * - M43
      - ``rtl/ceq/kpd_ceq_dmrs.v``
      - 69
@@ -674,7 +674,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``{CNT_W{1'b1}});``
      - test-ceq_noise
      - 20261222
-     - not yet run
+     - killed by test-ceq_noise (test random samples, closes and copies on four cells failed)
    * - M49
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
      - 238
@@ -684,7 +684,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``end else if (close_apply | ~meas_zero_reg & ~superseded_reg) begin``
      - test-ceq_noise
      - 20261222
-     - not yet run
+     - killed by test-ceq_noise (test reset values and a copy before any enable failed)
    * - M50
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
      - 286
@@ -694,7 +694,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``ready_reg <= ready_reg - {{(REQ_W - 1) {1'b1}}, update_done} +``
      - test-ceq_noise
      - 20261222
-     - not yet run
+     - killed by test-ceq_noise (assertion a_answer_has_request)
    * - M51
      - ``rtl/ceq/kpd_ceq_noise_div.v``
      - 85
@@ -704,7 +704,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``diff = {(diff_low[LOW_W] ? diff_high : diff_high_borrow), diff_low[LOW_W-1:0]};``
      - test-ceq_noise
      - 20261222
-     - not yet run
+     - killed by test-ceq_noise (test random samples, closes and copies on four cells failed)
    * - M52
      - ``rtl/ceq/kpd_ceq_noise_scale.v``
      - 162
@@ -714,7 +714,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign scale_mant = zero_div_reg ? {SCALE_W{1'b1}} :``
      - test-ceq_noise
      - 20261222
-     - not yet run
+     - killed by test-ceq_noise (test reset values and a copy before any enable failed)
    * - M53
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 186
@@ -724,7 +724,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``{SLICE_W{1'b1}};``
      - test-ceq_eq
      - 20261222
-     - not yet run
+     - killed by test-ceq_eq (test random runs with gaps failed)
    * - M54
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 205
@@ -734,7 +734,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``high_carry = row_sum[SLICE_W-1:LANE_SELECT_W] - row_carry[SLICE_W-1:LANE_SELECT_W] +``
      - test-ceq_eq
      - 20261222
-     - not yet run
+     - killed by test-ceq_eq (test random runs with gaps failed)
    * - M55
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 312
@@ -744,7 +744,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``prod_iq_reg[SLICES*lane+2] <= lane_product(h_i, y_q_high, 1'b0);``
      - test-ceq_eq
      - 20261222
-     - not yet run
+     - killed by test-ceq_eq (test random runs with gaps failed)
    * - M56
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 426
@@ -754,7 +754,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``end else if (t_wide <= T_LOW) begin``
      - test-ceq_eq
      - 20261222
-     - not yet run
+     - survived test-ceq_eq
    * - M57
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 444
@@ -764,7 +764,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (llr_full >= LLR_HIGH) llr_reg[part] <= LLR_HIGH[LLR_W-1:0];``
      - test-ceq_eq
      - 20261222
-     - not yet run
+     - survived test-ceq_eq
    * - M58
      - ``rtl/ceq/kpd_ceq_pack.v``
      - 243
