@@ -624,7 +624,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``gold_power[GOLD_W*k+:GOLD_W] = {^(unit[3:0] | taps), unit[GOLD_W-1:1]};``
      - test-ceq_dmrs
      - 20261222
-     - not yet run
+     - killed by test-ceq_dmrs (test vector failed)
    * - M44
      - ``rtl/ceq/kpd_ceq_dmrs.v``
      - 99
@@ -634,7 +634,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (rst_n) begin``
      - test-ceq_dmrs
      - 20261222
-     - not yet run
+     - killed by test-ceq_dmrs (assertion a_latency)
    * - M45
      - ``rtl/ceq/kpd_ceq_est_queue.v``
      - 124
@@ -644,7 +644,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``wr_ptr_reg <= {DEPTH_W{1'b1}};``
      - test-ceq_est
      - 20261222
-     - not yet run
+     - killed by test-ceq_est (assertion a_out_in_order)
    * - M46
      - ``rtl/ceq/kpd_ceq_est_smooth.v``
      - 87
@@ -654,7 +654,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``sat_h = {1'b0, {(LS_W - 1) {1'b0}}};``
      - test-ceq_est
      - 20261222
-     - not yet run
+     - killed by test-ceq_est (test token failed)
    * - M47
      - ``rtl/ceq/kpd_ceq_est_smooth.v``
      - 277
@@ -664,7 +664,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``s3_slice_cur_reg[part*SLICES+slice]  <= slice_cur[part*SLICES-slice];``
      - test-ceq_est
      - 20261222
-     - not yet run
+     - killed by test-ceq_est (test token failed)
    * - M48
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
      - 131
@@ -774,7 +774,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``write_buffer_wr_ptr_reg <= write_buffer_wr_ptr_reg - push_count;``
      - test-ceq_pack
      - 20261222
-     - not yet run
+     - killed by test-ceq_pack (assertion a_nre_range)
    * - M59
      - ``rtl/ceq/kpd_ceq_pack.v``
      - 253
@@ -784,7 +784,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign can_skip = ram_empty | ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);``
      - test-ceq_pack
      - 20261222
-     - not yet run
+     - killed by test-ceq_pack (assertion a_read_buffer_room)
    * - M60
      - ``rtl/ceq/kpd_ceq_pack.v``
      - 290
@@ -794,7 +794,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign read_buffer_push = do_skip & read_inflight_reg;``
      - test-ceq_pack
      - 20261222
-     - not yet run
+     - killed by test-ceq_pack (test latency_empty_fifo failed)
    * - M61
      - ``rtl/ceq/kpd_ceq_pack.v``
      - 305
@@ -804,4 +804,4 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``read_buffer_count_reg  <= read_buffer_count_reg - {2'b00, read_buffer_push} - {2'b00, read_buffer_pop};``
      - test-ceq_pack
      - 20261222
-     - not yet run
+     - killed by test-ceq_pack (assertion a_read_buffer_room)

@@ -30,6 +30,15 @@ module tb_kpd_ceq_pack;
 
   always #5 clk = ~clk;
 
+  // A hang ends the run here rather than at the wall-clock limit.
+  localparam int WATCHDOG_CYCLES = 2000000;
+  int unsigned watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > WATCHDOG_CYCLES) $fatal(1, "no progress for %0d cycles", WATCHDOG_CYCLES);
+  end
+
   kpd_ceq_pack dut (
       .clk              (clk),
       .rst_n            (rst_n),
