@@ -167,8 +167,8 @@ module kpd_ceq_order_props (
   // check internals
   wire [`KPD_CEQ_CREDIT_CNT_W-1:0] credit_count = u_in.u_entry.credit_reg;
   wire [`KPD_CEQ_FIFO_ADDR_W:0] ram_level = u_pack.ram_count_reg;
-  wire [2:0] write_level = u_pack.wbuf_count_reg;
-  wire [2:0] read_level = u_pack.rbuf_count_reg;
+  wire [2:0] write_level = u_pack.write_buffer_count_reg;
+  wire [2:0] read_level = u_pack.read_buffer_count_reg;
   wire [2:0] fill_level = u_pack.fill_count_reg;
 
   // beat taken at the port

@@ -68,19 +68,19 @@ FAULTS = [
     ("in_copy_released", "kpd_ceq_in.sby", FRAME_RTL,
      "release_new = whole & ~f_copy;", "release_new = whole;", "a_token_counted"),
     ("order_rbuf_overfill", "kpd_ceq_order.sby", PACK_RTL,
-     "assign can_skip = ram_empty & ~read_inflight_reg & (rbuf_count_reg != RBUF);",
+     "assign can_skip = ram_empty & ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);",
      "assign can_skip = ram_empty & ~read_inflight_reg;", "a_fifo_bound"),
     ("order_skip_reorder", "kpd_ceq_order.sby", PACK_RTL,
-     "assign can_skip = ram_empty & ~read_inflight_reg & (rbuf_count_reg != RBUF);",
-     "assign can_skip = ~read_inflight_reg & (rbuf_count_reg != RBUF);", "a_out_track"),
+     "assign can_skip = ram_empty & ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);",
+     "assign can_skip = ~read_inflight_reg & (read_buffer_count_reg != READ_BUFFER_DEPTH);", "a_out_track"),
     ("order_close_credit_lost", "kpd_ceq_order.sby", PACK_RTL,
      "? eq_credit - started : 2'd0;",
      "? eq_credit - started - {1'b0, eq_tlast & ~eq_marker} : 2'd0;", "a_credit_drained"),
     ("order_wbuf_swap", "kpd_ceq_order.sby", PACK_RTL,
-     "    if (emit_first) wbuf_mem[wbuf_wr_ptr_reg] <= first_entry;\n"
-     "    if (emit_second) wbuf_mem[wbuf_wr_ptr_reg+2'd1] <= second_entry;",
-     "    if (emit_first) wbuf_mem[wbuf_wr_ptr_reg+{1'b0, emit_second}] <= first_entry;\n"
-     "    if (emit_second) wbuf_mem[wbuf_wr_ptr_reg] <= second_entry;", "a_out_track"),
+     "    if (emit_first) write_buffer_mem[write_buffer_wr_ptr_reg] <= first_entry;\n"
+     "    if (emit_second) write_buffer_mem[write_buffer_wr_ptr_reg+2'd1] <= second_entry;",
+     "    if (emit_first) write_buffer_mem[write_buffer_wr_ptr_reg+{1'b0, emit_second}] <= first_entry;\n"
+     "    if (emit_second) write_buffer_mem[write_buffer_wr_ptr_reg] <= second_entry;", "a_out_track"),
 ]
 
 
