@@ -6,6 +6,7 @@ CEQ_COV_DAT     = $(CEQ_COV_BUILD)/dat
 CEQ_COV_LOGS    = $(CEQ_COV_BUILD)/logs
 CEQ_COV_UNITS   = ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack ceq_cfg ceq_top
 CEQ_COV_BENCH   = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --timescale 1ns/1ps --coverage-line --coverage-user -I$(ROOT)/rtl/ceq -I$(ROOT)/rtl/common
 
 # $(call CEQ_COV_BUILD_BENCH,unit,top module,sources)

@@ -19,7 +19,7 @@ lint-ceq_cfg:
 
 test-ceq_cfg: lint-ceq_cfg
 	@mkdir -p $(CEQ_CFG_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  $(CEQ_CFG_INC) --top-module tb_kpd_ceq_cfg -Mdir $(CEQ_CFG_BUILD)/obj $(CEQ_CFG_RTL) $(CEQ_CFG_DV) \
 	  > $(CEQ_CFG_BUILD)/build.log 2>&1 || (cat $(CEQ_CFG_BUILD)/build.log; exit 1)
 	$(CC) -std=c99 -Wall -Wextra -pedantic -Werror -I$(ROOT)/sw \

@@ -17,7 +17,7 @@ $(CEQ_DMRS_BUILD)/vectors.txt: $(ROOT)/dv/unit/ceq_dmrs/dmrs_vectors.py
 	python3 $< --out $@ --seed $(CEQ_DMRS_SEED)
 
 test-ceq_dmrs: lint-ceq_dmrs $(CEQ_DMRS_BUILD)/vectors.txt
-	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(CEQ_DMRS_INC) --top-module tb_ceq_dmrs -Mdir $(CEQ_DMRS_BUILD)/obj -o tb_ceq_dmrs \
 	  $(CEQ_DMRS_RTL) $(CEQ_DMRS_DV) > $(CEQ_DMRS_BUILD)/build.log 2>&1 \
 	  || (cat $(CEQ_DMRS_BUILD)/build.log; exit 1)

@@ -14,8 +14,8 @@ lint-ceq_eq:
 
 $(CEQ_EQ_BUILD)/obj/Vtb_kpd_ceq_eq: $(CEQ_EQ_RTL) $(CEQ_EQ_DV)
 	@mkdir -p $(CEQ_EQ_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -I$(CEQ_EQ_INC) --top-module tb_kpd_ceq_eq -Mdir $(CEQ_EQ_BUILD)/obj -j 2 \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(CEQ_EQ_INC) --top-module tb_kpd_ceq_eq -Mdir $(CEQ_EQ_BUILD)/obj \
 	  $(CEQ_EQ_RTL) $(CEQ_EQ_DV) > $(CEQ_EQ_BUILD)/build.log 2>&1 || \
 	  (cat $(CEQ_EQ_BUILD)/build.log; exit 1)
 

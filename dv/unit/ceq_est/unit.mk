@@ -19,7 +19,7 @@ lint-ceq_est:
 
 $(CEQ_EST_BUILD)/obj/tb_ceq_est: $(CEQ_EST_RTL) $(CEQ_EST_DV)
 	mkdir -p $(CEQ_EST_BUILD)
-	verilator --binary --timing --assert --build-jobs 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+	verilator --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint \
 	  -Wno-style -I$(CEQ_EST_INC) --top-module tb_ceq_est -Mdir $(CEQ_EST_BUILD)/obj -o tb_ceq_est \
 	  $(CEQ_EST_RTL) $(CEQ_EST_DV) > $(CEQ_EST_BUILD)/build.log 2>&1 \
 	  || (cat $(CEQ_EST_BUILD)/build.log; exit 1)

@@ -19,8 +19,8 @@ lint-ceq_in:
 
 $(CEQ_IN_BUILD)/obj/Vtb_kpd_ceq_in: $(CEQ_IN_RTL) $(CEQ_IN_DV) $(ROOT)/rtl/ceq/kpd_ceq_defs.vh
 	@mkdir -p $(CEQ_IN_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -j 2 $(CEQ_IN_INC) --top-module tb_kpd_ceq_in -Mdir $(CEQ_IN_BUILD)/obj \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  $(CEQ_IN_INC) --top-module tb_kpd_ceq_in -Mdir $(CEQ_IN_BUILD)/obj \
 	  $(CEQ_IN_RTL) $(CEQ_IN_DV) > $(CEQ_IN_BUILD)/build.log 2>&1 || \
 	  (cat $(CEQ_IN_BUILD)/build.log; exit 1)
 

@@ -16,8 +16,8 @@ lint-ceq_noise:
 
 $(CEQ_NOISE_BUILD)/obj/Vtb_kpd_ceq_noise: $(CEQ_NOISE_RTL) $(CEQ_NOISE_DV)
 	@mkdir -p $(CEQ_NOISE_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -I$(CEQ_NOISE_INC) --top-module tb_kpd_ceq_noise -Mdir $(CEQ_NOISE_BUILD)/obj -j 2 \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(CEQ_NOISE_INC) --top-module tb_kpd_ceq_noise -Mdir $(CEQ_NOISE_BUILD)/obj \
 	  $(CEQ_NOISE_RTL) $(CEQ_NOISE_DV) > $(CEQ_NOISE_BUILD)/build.log 2>&1 || \
 	  (cat $(CEQ_NOISE_BUILD)/build.log; exit 1)
 

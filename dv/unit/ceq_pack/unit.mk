@@ -18,11 +18,11 @@ lint-ceq_pack:
 
 test-ceq_pack: lint-ceq_pack
 	@mkdir -p $(CEQ_PACK_BUILD)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  $(CEQ_PACK_INC) --top-module tb_kpd_ceq_pack -Mdir $(CEQ_PACK_BUILD)/obj \
 	  $(CEQ_PACK_RTL) $(CEQ_PACK_DV) \
 	  > $(CEQ_PACK_BUILD)/build.log 2>&1 || (cat $(CEQ_PACK_BUILD)/build.log; exit 1)
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -DKPD_MACROS $(CEQ_PACK_INC) --top-module tb_kpd_ceq_pack -Mdir $(CEQ_PACK_BUILD)/obj_macros \
 	  $(CEQ_PACK_RTL) $(ROOT)/dv/macros/fakeram_256x128.v $(CEQ_PACK_DV) \
 	  > $(CEQ_PACK_BUILD)/build_macros.log 2>&1 || (cat $(CEQ_PACK_BUILD)/build_macros.log; exit 1)
