@@ -17,7 +17,8 @@ TB_RTL_F     := $(TB_BUILD)/rtl.f
 TB_SV        := $(ROOT)/dv/sva/kpd_top_checker.sv $(TB_DIR)/tb_top.sv
 TB_RTL_SRC   := $(wildcard $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.vh)
 
-# The lead's file list names each unit's top file; the -y folders find the rest.
+# The project's file list (rtl/kpd.f, copied with absolute paths) names the RTL files;
+# the -y folders find any module that it leaves out.
 TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tb_top --assert -Wno-fatal \
                 --x-initial unique --x-assign unique \
                 $(addprefix -I$(ROOT)/,$(RTL_INC)) \
