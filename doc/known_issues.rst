@@ -15,7 +15,7 @@ reported but does not fail the run.
      - Reason
    * - synthesis-margin
      - weakness
-     - ``make synth`` of the whole block misses 450 MHz on the current RTL: the netlist by 32.1 ps on 48 endpoints of a ``kpd_sched`` path (``sel_reg`` to the descriptor macro address), with 5 ps to spare on the estimate with wires and clock tree. The run before, on RTL that differed only in a decoder change, missed by 11.6 ps on 32 endpoints of a ``kpd_rr`` path, with 18 ps on the estimate. The decoder path from the sorter to the partial sums and the gather walk path were restructured, and in both runs ``kpd_scl`` keeps at least 53.0 ps and ``kpd_gather`` at least 242.2 ps on the netlist. Synthesis trades all spare time for area, though (the block came out 8.7% smaller), so the worst path of the block stays within a few ps of the clock and moves between units from run to run: the ``kpd_rr`` and ``kpd_sched`` paths above had over 200 ps in the release run. The 100 ps on the netlist and 50 ps on the estimate that were asked for need a margin given to synthesis in ``tools/`` and shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc`` (``syn/README.rst``, Margin). Every unit's layout (``make pnr``) closes with positive setup and hold slack at WC and BC, but the synthesis target of the release checks is missed, and whether that blocks the release is open.
+     - ``make synth`` of the whole block meets 450 MHz on the release RTL with 16.2 ps to spare on the netlist and 5 ps on the estimate with wires and clock tree, short of the 100 ps and 50 ps that a safe margin needs. Two attempts restructured the decoder's sorter-to-partial-sum path and the gather walk path. Both paths then kept at least 53.0 ps and 242.2 ps, but synthesis turned the freed time into area (8.7 % less) and the whole block missed by 47.1, 11.6 and 32.1 ps in three runs on paths in ``kpd_llrbuf``, ``kpd_rr`` and ``kpd_sched`` whose RTL had not changed. Those changes were therefore not taken, and the release RTL stands. A flow setting that holds timing margin in synthesis kept the estimate at 114 to 123 ps in three runs but left the netlist between 25.3 and 115.4 ps, so a margin needs that setting together with shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc``. It does not block the release, because every unit's layout (``make pnr``) closes with at least 70.5 ps of setup slack at WC, but a change anywhere in the block must be followed by ``make synth``.
    * - bler-reference
      - weakness
      - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``). It does not block the release, because the model is within 0.25 dB of both references at every point.
