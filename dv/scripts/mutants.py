@@ -18,6 +18,8 @@ UNITS = ["cfg", "plan", "llrbuf", "sched", "gather", "rr", "scl", "crc"]
 CEQ_UNITS = ["ceq_cfg", "ceq_in", "ceq_dmrs", "ceq_est", "ceq_noise", "ceq_eq", "ceq_pack"]
 BLOCKS = {"engine": UNITS, "ceq": CEQ_UNITS}
 WAIVER_LIMIT = 2
+# KEEP_MUTANT_COPIES=1 keeps each mutated copy and its build for a look afterwards
+KEEP_COPIES = os.environ.get("KEEP_MUTANT_COPIES", "") == "1"
 
 # fixed operator list, in the order the draw tries them
 OPERATORS = [
@@ -660,9 +662,16 @@ def classify(code, output):
     return "unclassified", f"exit {code} without a verdict, assertion or watchdog line"
 
 
+def discard(folder):
+    """A copy's build takes some hundred megabytes; its logs sit beside it and stay."""
+    if not KEEP_COPIES:
+        shutil.rmtree(folder, ignore_errors=True)
+
+
 def run_baseline(test, folder, files, timeout):
     make_copy(files, folder)
     code, output = run_command(["make", "-C", str(folder), test], folder.parent / f"{folder.name}.log", timeout)
+    discard(folder)
     outcome, reason = classify(code, output)
     if outcome == "survived":
         return True, "test passed"
@@ -670,6 +679,13 @@ def run_baseline(test, folder, files, timeout):
 
 
 def run_mutant(row, folder, files, timeout):
+    try:
+        return mutate_and_test(row, folder, files, timeout)
+    finally:
+        discard(folder)
+
+
+def mutate_and_test(row, folder, files, timeout):
     make_copy(files, folder)
     path = folder / row["file"]
     if not path.exists():

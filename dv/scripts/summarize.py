@@ -25,7 +25,12 @@ def main():
     for log in sorted(logs.glob("*.log")):
         target = log.stem
         rc_file = logs / (target + ".rc")
-        rc = int(rc_file.read_text().strip()) if rc_file.exists() else 1
+        text = rc_file.read_text().strip() if rc_file.exists() else ""
+        # a missing or unreadable exit code (a full disk, a killed shell) is a failure
+        rc = int(text) if text.isdigit() else 1
+        if not text.isdigit():
+            failed.append("%s (exit code not recorded)" % target)
+            failed_logs.append(log)
         results = 0
         target_failures = 0
         target_unexpected = 0
