@@ -124,12 +124,12 @@ The model of ``kpd_ceq`` (``ceq_model.py``) takes one RE beat at a time and
 is too slow for the runs, so the script has its own NumPy version of the
 estimator, equalizer and tracker, vectorized over frames. Every run first
 feeds both with the same frames and compares them. There are 24 cases, each
-antenna count, channel and granularity with LLR_SCALE 0x0400 and 0x1000, one
-of them at the 1 % point and the other 12 dB above, where many LLRs
-saturate. With 16 frames a case this is 384 frames and 165,888 LLRs, and the
-cell's NOISE_EST after every symbol. The model gets the RE beats, registers
-and descriptor through its own interface, with junk in the lanes of unused
-antennas. Any difference fails the run.
+antenna count, channel and granularity with LLR_SCALE at its reset value and
+at 0x1000, one of them at the 1 % point and the other 12 dB above, where
+many LLRs saturate. With 16 frames a case this is 384 frames and 165,888
+LLRs, and the cell's NOISE_EST after every symbol. The model gets the RE
+beats, registers and descriptor through its own interface, with junk in the
+lanes of unused antennas. Any difference fails the run.
 
 LLR_SCALE
 ---------
@@ -198,16 +198,21 @@ the least mean Es/N0 at 1 % BLER. The figures are from the same
      - about 45 %
 
 The optimum is flat. Every value from 0x05A8 to 0x1000 lies within 0.03 dB
-of the best, and 0x0800 is 0.05 dB better than the reset value 0x0400. The
-frames are shared, so these differences are smaller than the crossings'
-own error of about 0.1 dB, but they should still be read as a tendency.
+of the best, and 0x0800 is 0.05 dB better than 0x0400. The frames are
+shared, so these differences are smaller than the crossings' own error of
+about 0.1 dB, but they should still be read as a tendency.
 Below 0x0400 the LLRs are too coarse. Note that the equalizer rounds
 ``z / 2^e`` to ``t`` before it multiplies by ``M / 2^15``, which lies
 between 1 and 2, so adjacent LLR values can be up to two apart whatever the
-scale. A larger LLR_SCALE makes that step small against the LLRs. Above 0x1000 too many saturate, and the
-decoder loses the reliability of the strong ones. We recommend 0x0800 as
-the reset value of LLR_SCALE. The RTL still resets it to 0x0400
-(``KPD_CEQ_LLR_SCALE_RESET``), and all the runs below program 0x0800.
+scale. A larger LLR_SCALE makes that step small against the LLRs. Above
+0x1000 too many saturate, and the decoder loses the reliability of the
+strong ones.
+
+We made 0x0800, the least mean of the sweep, the reset value of LLR_SCALE
+(``KPD_CEQ_LLR_SCALE_RESET`` in the RTL, ``LLR_SCALE_RESET`` in the model).
+Any value of the flat range would serve as well. All the runs below program
+0x0800. The run reported here was made while the reset value was still
+0x0400, so its check against the model used 0x0400 and 0x1000.
 
 Results
 -------

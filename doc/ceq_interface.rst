@@ -300,7 +300,7 @@ ignored and answered with ``pslverr``.
    * - 0x04
      - LLR_SCALE
      - RW, shadow
-     - [15:0] LLR scale, unsigned, eight fractional bits. Reset ``0x0400``.
+     - [15:0] LLR scale, unsigned, eight fractional bits. Reset ``0x0800``.
    * - 0x08
      - NOISE_INIT
      - RW, shadow

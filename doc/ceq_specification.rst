@@ -233,6 +233,12 @@ The LLR scale is a mantissa ``M`` (16 bits, unsigned) and a shift ``e``
 Because ``X >= 1`` and ``sigma2 < 2^32`` when the scale is not 0, ``e`` is
 never above 40 in practice. The equalizer takes every ``e`` up to 47.
 
+LLR_SCALE resets to 0x0800. The equalizer's ``llr`` (below) is then about
+``8 z / sigma2``, four times the exact LLR ``2 z / sigma2`` of the
+fixed-point values. We took 0x0800 from the LLR_SCALE sweep of the accuracy
+run, where it needed the least Es/N0 at 1 % BLER (kpd_ceq accuracy, section
+LLR_SCALE).
+
 The scale is recomputed after every tracker update and after every COMMIT
 copy of the cell, from the active LLR_SCALE. Both divisions are exact floor
 divisions, done without a divide operator (iterative, radix 2 or higher).

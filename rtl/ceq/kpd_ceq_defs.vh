@@ -158,7 +158,7 @@
 `define KPD_CEQ_IRQ_BITS         5
 
 // reset values
-`define KPD_CEQ_LLR_SCALE_RESET  16'h0400
+`define KPD_CEQ_LLR_SCALE_RESET  16'h0800
 `define KPD_CEQ_NOISE_INIT_RESET 32'h00010000
 `define KPD_CEQ_FLOOR_RESET      32'h00000001
 

@@ -184,7 +184,7 @@ def test_registers():
     assert model.apb_read(1, cm.REG_ID) == (0x4B434551, 0)
     assert model.apb_read(1, cm.REG_VERSION) == (0x00010000, 0)
     assert model.apb_read(1, cm.REG_NOISE_FLOOR) == (1, 0)
-    assert model.apb_read(1, 0x104) == (0x400, 0)
+    assert model.apb_read(1, 0x104) == (0x800, 0)
     assert model.apb_read(1, 0x108) == (0x10000, 0)
     assert model.apb_read(1, 0x020) == (0, 1)
     assert model.apb_read(1, 0x124) == (0, 1)
@@ -201,7 +201,7 @@ def test_registers():
     assert model.apb_read(8, cm.REG_COMMIT)[0] == 1
     assert model.apb_read(10, cm.REG_COMMIT)[0] == 0
     assert model.apb_read(10, 0x10C) == (0x10000, 0)
-    assert model.apb_read(10, 0x110) == (32768 | 14 << 16, 0)
+    assert model.apb_read(10, 0x110) == (32768 | 13 << 16, 0)
     assert model.apb_read(10, cm.REG_IRQ_STATUS)[0] == 0x10
     model.apb_write(12, cm.REG_IRQ_STATUS, 0x10)
     assert model.apb_read(14, cm.REG_IRQ_STATUS)[0] == 0

@@ -161,7 +161,7 @@ module tb_kpd_ceq_cfg;
     m_floor = 32'h0000_0001;
     m_irq = 1'b0;
     for (int c = 0; c < 4; c++) begin
-      m_cell_shadow[c] = '{32'h0, 32'h0000_0400, 32'h0001_0000};
+      m_cell_shadow[c] = '{32'h0, 32'h0000_0800, 32'h0001_0000};
       m_cell_active[c] = m_cell_shadow[c];
       for (int k = 0; k < 4; k++) m_count[c][k] = '0;
     end
@@ -465,7 +465,7 @@ module tb_kpd_ceq_cfg;
     rd(12'h01C, value);
     check(value == 32'h1, "NOISE_FLOOR reset");
     rd(cell_addr(2, 'h04), value);
-    check(value == 32'h400, "LLR_SCALE reset");
+    check(value == 32'h800, "LLR_SCALE reset");
     rd(cell_addr(3, 'h08), value);
     check(value == 32'h0001_0000, "NOISE_INIT reset");
     check(noise_floor == 32'd1 && !ctrl_enable && commit_pending == 0, "reset outputs");
