@@ -331,7 +331,8 @@ module kpd_ceq_pack (
   assign m_axis_llr_tvalid = rst_n & (read_buffer_count_reg != 3'd0);
   assign m_axis_llr_tdata = head[TDATA_W-1:0];
   assign m_axis_llr_tuser = head_user;
-  assign m_axis_llr_tlast = head[TLAST_BIT] | second_half_reg;
+  // The buffer RAM has no reset, so tlast is gated to stay known when idle
+  assign m_axis_llr_tlast = m_axis_llr_tvalid & (head[TLAST_BIT] | second_half_reg);
   assign credit_return = credit_return_reg;
 
 endmodule
