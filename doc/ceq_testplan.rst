@@ -123,3 +123,41 @@ testbench's encoder, maps them with their DMRS into the CORESETs of a cell
 with two antennas and a cell with four, passes them through a multipath
 channel with noise at a moderate SNR, and checks that the engine finds every
 DCI with the right fields and nothing else.
+
+Gate level
+----------
+
+The gate-level targets run the netlist of ``make synth-ceq`` with the PDK's
+cell models and the model of the RAM macro. They are release checks and are
+not part of ``make test``.
+
+``make gls-ceq`` builds the top-level testbench around the netlist with the
+simulator's Verilator-compatible build and runs the ``backpressure_random``
+scenario: four cells with four, two, one and four antennas, both precoder
+granularities, every smoothing width, two slots, left-out PRBs and random
+``tready`` on the LLR stream. Its trace is checked against the model exactly
+as in ``make test-ceq-top``, every LLR beat, register read and counter.
+Synthesis flattens the hierarchy, so the bound checkers have nothing to bind
+to and this build leaves them out. The build starts from random register
+values in two states and does not look for unknown values, which is what
+``make gls-ceq-sim`` adds: it runs the same testbench and case in the
+simulator's own four-state run of the netlist from unknown values, where an
+unknown value on a handshake output, an LLR beat or a register read fails the
+case. ``make gls-ceq-rtl`` runs the two-state build on the RTL with the same
+RAM model, so that the harness is seen to pass before the netlist is blamed.
+``GLS_CEQ_CASES`` names other scenarios for all three.
+
+``make gls-ceq-reset`` starts the netlist from unknown values in four states,
+without the cells' timing checks, and holds ``rst_n`` low for 16 cycles with
+idle inputs. From the third cycle of the reset, ``s_apb_pready``,
+``s_apb_pslverr``, ``s_apb_prdata``, ``s_axis_re_tready``,
+``m_axis_llr_tvalid``, ``m_axis_llr_tlast`` and ``irq`` must be known in every
+cycle, and ``s_axis_re_tready``, ``m_axis_llr_tvalid``, ``s_apb_pready`` and
+``irq`` must be low while the reset is held. Right after the release the
+testbench reads VERSION, STATUS and every other register whose reset value
+the interface gives, a descriptor word at each end of the table and an
+unmapped address, which must answer with ``pslverr``. It then idles for 400
+cycles, sets CTRL.ENABLE and every IRQ_ENABLE bit and idles 400 more with
+``irq`` low, and repeats the reset, the reads and the idle cycles. Every
+access must complete without a wait state. ``make gls-ceq-reset-rtl`` runs
+the same testbench on the RTL.
