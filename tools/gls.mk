@@ -74,3 +74,6 @@ gls-reset-rtl: $(TB_RTL_F) $(GLS_RESET_TB)
 	  --top tb_gls_reset --seed $(GLS_SEED) > sim.log 2>&1; status=$$?; \
 	  grep -E "^(PASS|FAIL|gls_reset)|Error" sim.log | head -40; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS gls_reset" sim.log; then exit 1; fi
+
+# the same for the channel estimator
+include tools/gls_ceq.mk
