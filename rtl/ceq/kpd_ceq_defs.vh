@@ -5,7 +5,9 @@
 // block size
 `define KPD_CEQ_CELLS            4
 `define KPD_CEQ_CELL_W           2
+`ifndef KPD_CEQ_ANTENNAS
 `define KPD_CEQ_ANTENNAS         4
+`endif
 `define KPD_CEQ_CORESETS         12
 `define KPD_CEQ_CORESET_W        4
 `define KPD_CEQ_DESCS            48
@@ -19,7 +21,9 @@
 `define KPD_CEQ_RE_W             32
 `define KPD_CEQ_GROUP_RES        4
 `define KPD_CEQ_GROUP_W          2
+`ifndef KPD_CEQ_RE_TDATA_W
 `define KPD_CEQ_RE_TDATA_W       512
+`endif
 `define KPD_CEQ_RE_TUSER_W       29
 
 // TUSER fields of the RE stream
@@ -50,7 +54,9 @@
 
 // group stream between the units
 `define KPD_CEQ_PAYLOAD_RES      3
+`ifndef KPD_CEQ_PAYLOAD_W
 `define KPD_CEQ_PAYLOAD_W        384
+`endif
 `define KPD_CEQ_GROUP_LLRS_W     36
 `define KPD_CEQ_CREDIT_W         2
 

@@ -13,6 +13,9 @@ SIDES = ("setup", "hold")
 SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 CELLS_LINE = re.compile(r"cells (\d+) area ([\d.]+)$")
+PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s+(.*)\[get_ports \{([^}]*)\}\]\s*$")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]\s*$")
 
 
 class ReportError(Exception):
@@ -53,6 +56,66 @@ def read_drc(path):
     return int(metrics[key])
 
 
+def read_utilization(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    metrics = json.loads(path.read_text())
+    key = "finish__design__instance__utilization"
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return float(metrics[key])
+
+
+def read_ports(path):
+    """Port bits of the routed netlist, by direction."""
+    ports = {"input": set(), "output": set()}
+    for line in path.read_text().splitlines():
+        match = PORT_DECL.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, names = match.groups()
+        if direction == "inout":
+            raise ReportError(f"inout port in {path}: {line.strip()!r}")
+        for name in (name.strip() for name in names.split(",")):
+            if msb is None:
+                ports[direction].add(name)
+            else:
+                low, high = sorted((int(msb), int(lsb)))
+                ports[direction].update(f"{name}[{bit}]" for bit in range(low, high + 1))
+    if not ports["input"] or not ports["output"]:
+        raise ReportError(f"no port declarations in {path}")
+    return ports
+
+
+def read_port_delays(path):
+    """Ports of the final constraints with both a minimum and a maximum delay."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    clocks = set()
+    bounds = {"input": {}, "output": {}}
+    for line in path.read_text().splitlines():
+        if match := CLOCK_PORT.match(line):
+            clocks.update(match.group(1).split())
+        elif match := PORT_DELAY.match(line):
+            direction, options, names = match.groups()
+            words = options.split()
+            if "-rise" in words or "-fall" in words:
+                raise ReportError(f"delay of one edge only in {path}: {line!r}")
+            sides = {side for side in ("min", "max") if f"-{side}" in words} or {"min", "max"}
+            for name in names.split():
+                bounds[direction].setdefault(name, set()).update(sides)
+    complete = {direction: {name for name, sides in found.items() if sides == {"min", "max"}}
+                for direction, found in bounds.items()}
+    return clocks, complete
+
+
+def port_misses(ports, clocks, complete):
+    """Data ports (every input but the clock, every output) without both delays."""
+    missing = sorted((ports["input"] - clocks - complete["input"])
+                     | (ports["output"] - complete["output"]))
+    return len(ports["input"] - clocks) + len(ports["output"]), missing
+
+
 def read_seconds(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
@@ -68,6 +131,11 @@ def unit_line(build, unit):
         raise ReportError(f"missing {unit_dir / 'final.v'} (layout did not finish)")
     figures = read_signoff(reports / "kpd_signoff.rpt")
     drc = read_drc(logs / "5_2_route.json")
+    utilization = read_utilization(logs / "6_report.json")
+    results = unit_dir / str(base).format("results")
+    clocks, complete = read_port_delays(results / "6_final.sdc")
+    ports = read_ports(unit_dir / "final.v")
+    port_count, unconstrained = port_misses(ports, clocks, complete)
     seconds = read_seconds(unit_dir / "synth.seconds") + read_seconds(unit_dir / "flow.seconds")
     defines = (unit_dir / "defines").read_text().split() if (unit_dir / "defines").is_file() else None
     if defines is None:
@@ -86,11 +154,17 @@ def unit_line(build, unit):
         failures.append("DRC")
     if figures["unrouted"]:
         failures.append("unrouted")
+    if unconstrained:
+        failures.append(f"{len(unconstrained)} ports without min and max delay, "
+                        f"such as {unconstrained[0]}")
 
     verdict = "pass" if not failures else "FAIL (" + ", ".join(failures) + ")"
-    line = (f"{unit:11s} {figures['cells']:8d} cells {figures['area']:9.1f} um2  "
+    line = (f"{unit:13s} {figures['cells']:8d} cells {figures['area']:9.1f} um2 "
+            + f"{100 * utilization:5.1f} %  "
             + "  ".join(slacks)
-            + f"  drc {drc}  unrouted {figures['unrouted']}  {seconds} s  {size}  {verdict}")
+            + f"  drc {drc}  unrouted {figures['unrouted']}"
+            + f"  ports {port_count - len(unconstrained)}/{port_count} timed"
+            + f"  {seconds} s  {size}  {verdict}")
     return line, not failures
 
 
@@ -101,13 +175,13 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    lines = ["unit           cells       area     slack wns/tns in ps (setup and hold at WC and BC)"]
+    lines = ["unit             cells       area    util  slack wns/tns in ps (setup and hold at WC and BC)"]
     passed = True
     for unit in args.units:
         try:
             line, ok = unit_line(args.build, unit)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            line, ok = f"{unit:11s} FAIL: {error}", False
+            line, ok = f"{unit:13s} FAIL: {error}", False
         lines.append(line)
         passed = passed and ok
 
