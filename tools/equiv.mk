@@ -3,6 +3,7 @@
 PNR_BUILD     ?= $(BUILD)/pnr
 EQUIV_BUILD   := $(BUILD)/equiv
 EQUIV_UNITS   ?= kpd_cfg kpd_plan kpd_llrbuf kpd_sched kpd_gather kpd_rr kpd_scl kpd_crc
+EQUIV_CEQ_UNITS ?= kpd_ceq_cfg kpd_ceq_in kpd_ceq_dmrs kpd_ceq_est kpd_ceq_noise kpd_ceq_eq kpd_ceq_pack
 EQUIV_NETLIST ?= final.v
 EQUIV_WALL    ?= 3600
 EQUIV_MEMORY  ?= 10
@@ -11,7 +12,11 @@ EQUIV_LIBS    := $(SYNTH_STD_LIBS) $(KPD_MACRO_LIBS)
 # The RTL of the reference; another checkout may stand in while the layout's
 # RTL has not been merged.
 EQUIV_RTL     ?= $(ROOT)
-EQUIV_SOURCES  = $(addprefix $(EQUIV_RTL)/,$(shell cat $(RTL_F)))
+
+# kpd_ceq units take the channel estimator's file list and includes
+equiv_rtl_f   = $(if $(filter kpd_ceq_%,$(1)),$(CEQ_RTL_F),$(RTL_F))
+equiv_rtl_inc = $(if $(filter kpd_ceq_%,$(1)),$(CEQ_RTL_INC),$(RTL_INC))
+equiv_sources = $(addprefix $(EQUIV_RTL)/,$(shell cat $(call equiv_rtl_f,$(1))))
 
 # One unit: the reference from our RTL with the defines that its layout was built
 # with, the netlist and the synthesis stages one folder below the job, and one
@@ -28,8 +33,8 @@ define equiv_unit
 	echo "$$defines" > $$dir/defines.txt; \
 	start=$$(date +%s); \
 	$(SYNTH) ref --top $$unit $(addprefix --lib ,$(KPD_MACRO_LIBS)) $$defines \
-	  $(addprefix -I $(EQUIV_RTL)/,$(RTL_INC)) --findings $$dir/in/findings.txt -o $$dir/in/ref.v \
-	  $(EQUIV_SOURCES) > $$dir/ref.log 2>&1 \
+	  $(addprefix -I $(EQUIV_RTL)/,$(call equiv_rtl_inc,$(1))) --findings $$dir/in/findings.txt -o $$dir/in/ref.v \
+	  $(call equiv_sources,$(1)) > $$dir/ref.log 2>&1 \
 	  || { echo "FAIL equiv_$$unit: the reference was not written (see $$dir/ref.log)"; exit 1; }; \
 	if grep -q "again, otherwise than the command line" $$dir/ref.log; then \
 	  echo "FAIL equiv_$$unit: the RTL overrides a define of the layout's build (see $$dir/ref.log)"; exit 1; fi; \
@@ -64,9 +69,9 @@ define equiv_unit
 	fi
 endef
 
-.PHONY: equiv $(addprefix equiv-,$(EQUIV_UNITS))
+.PHONY: equiv equiv-ceq $(addprefix equiv-,$(sort $(EQUIV_UNITS) $(EQUIV_CEQ_UNITS)))
 
-$(addprefix equiv-,$(EQUIV_UNITS)): equiv-%:
+$(addprefix equiv-,$(sort $(EQUIV_UNITS) $(EQUIV_CEQ_UNITS))): equiv-%:
 	@$(call equiv_unit,$*)
 
 # Every unit runs; the target fails if any of them did.
@@ -78,3 +83,7 @@ equiv:
 	done; \
 	echo "equivalence: $$failed of $(words $(EQUIV_UNITS)) units failed"; \
 	[ $$failed -eq 0 ]
+
+# the same for the channel estimator's units
+equiv-ceq:
+	@$(MAKE) --no-print-directory equiv EQUIV_UNITS="$(EQUIV_CEQ_UNITS)"
