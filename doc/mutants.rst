@@ -667,7 +667,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_est (test token failed)
    * - M48
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
-     - 131
+     - 138
      - ceq_noise
      - control
      - ``{CNT_W{1'b0}});``
@@ -677,7 +677,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_noise (test random samples, closes and copies on four cells failed)
    * - M49
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
-     - 238
+     - 254
      - ceq_noise
      - control
      - ``end else if (close_apply & ~meas_zero_reg & ~superseded_reg) begin``
@@ -687,7 +687,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_noise (test reset values and a copy before any enable failed)
    * - M50
      - ``rtl/ceq/kpd_ceq_noise_cell.v``
-     - 286
+     - 302
      - ceq_noise
      - control
      - ``ready_reg <= ready_reg - {{(REQ_W - 1) {1'b0}}, update_done} +``

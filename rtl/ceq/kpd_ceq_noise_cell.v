@@ -38,6 +38,7 @@ module kpd_ceq_noise_cell (
   localparam LO_W = 23;
   localparam HI_W = SUM_W - LO_W;
   localparam REQ_W = 5;
+  localparam HALF_W = SIGMA_W / 2;
 
   // The sum is kept as a low half, a high half and the low half's carry,
   // which the next cycle adds into the high half. This splits the 45-bit add.
@@ -78,8 +79,14 @@ module kpd_ceq_noise_cell (
   wire [SIGMA_W-1:0] quotient;
 
   // update pipeline
+  wire [SIGMA_W-1:0] measured;
+  wire [   HALF_W:0] diff_low;
+  wire [   HALF_W:0] diff_high;
+  wire [  SIGMA_W:0] diff;
   reg                diff_valid_reg;
-  reg  [  SIGMA_W:0] diff_reg;
+  reg  [ HALF_W-1:0] diff_low_reg;
+  reg                diff_borrow_reg;
+  reg  [ HALF_W-1:0] meas_high_reg;
   reg                step_valid_reg;
   // The update lands in 0 to 2^32 - 1, so the sign of the step is not needed
   // for a 32-bit add.
@@ -216,13 +223,22 @@ module kpd_ceq_noise_cell (
     end
   end
 
+  // A 33-bit borrow chain does not fit the cycle after the divider's last
+  // step, so we register the low half and its borrow there and finish the
+  // high half ahead of the shift, which is only a few muxes deep.
+  assign measured = meas_sat_reg ? {SIGMA_W{1'b1}} : quotient;
+  assign diff_low = {1'b0, measured[HALF_W-1:0]} - {1'b0, snap_reg[HALF_W-1:0]};
+  assign diff_high = {1'b0, meas_high_reg} - {1'b0, snap_reg[SIGMA_W-1:HALF_W]} -
+      {{HALF_W{1'b0}}, diff_borrow_reg};
+  assign diff = {diff_high, diff_low_reg};
+
   always @(posedge clk) begin
-    // A saturated measurement is all ones, and all ones less the snapshot
-    // is its complement, so the subtraction only sees the quotient.
     if (div_done) begin
-      diff_reg <= meas_sat_reg ? {1'b0, ~snap_reg} : {1'b0, quotient} - {1'b0, snap_reg};
+      diff_low_reg    <= diff_low[HALF_W-1:0];
+      diff_borrow_reg <= diff_low[HALF_W];
+      meas_high_reg   <= measured[SIGMA_W-1:HALF_W];
     end
-    if (diff_valid_reg) step_reg <= $signed(diff_reg) >>> cap_alpha_reg;
+    if (diff_valid_reg) step_reg <= $signed(diff) >>> cap_alpha_reg;
     if (step_valid_reg) next_reg <= snap_reg + step_reg[SIGMA_W-1:0];
   end
 
