@@ -252,7 +252,7 @@ ignored and answered with ``pslverr``.
      - VERSION
      - RO
      - [31:24] major, [23:16] minor, [15:0] patch. This version reads
-       ``0x00010000`` (0.1).
+       ``0x01000000`` (1.0).
    * - 0x008
      - CTRL
      - RW

@@ -37,9 +37,9 @@
 
 /* fixed values */
 #define KPD_CEQ_ID_VALUE              0x4B434551u
-#define KPD_CEQ_VERSION_VALUE         0x00010000u
+#define KPD_CEQ_VERSION_VALUE         0x01000000u
 
-/* VERSION: 0.1 */
+/* VERSION: 1.0 */
 #define KPD_CEQ_VERSION_MAJOR_SHIFT   24
 #define KPD_CEQ_VERSION_MAJOR_MASK    0xFF000000u
 #define KPD_CEQ_VERSION_MINOR_SHIFT   16

@@ -130,7 +130,7 @@
 // registers
 `define KPD_CEQ_ADDR_W           12
 `define KPD_CEQ_ID_VALUE         32'h4B434551
-`define KPD_CEQ_VERSION_VALUE    32'h00010000
+`define KPD_CEQ_VERSION_VALUE    32'h01000000
 `define KPD_CEQ_REG_ID           12'h000
 `define KPD_CEQ_REG_VERSION      12'h004
 `define KPD_CEQ_REG_CTRL         12'h008

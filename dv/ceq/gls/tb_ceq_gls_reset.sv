@@ -41,7 +41,7 @@ module tb_ceq_gls_reset;
 
   // reset values of the register map
   localparam logic [31:0] IdValue = 32'h4B43_4551;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0100_0000;
   localparam logic [31:0] NoiseFloorReset = 32'h0000_0001;
   localparam logic [31:0] LlrScaleReset = 32'h0000_0800;
   localparam logic [31:0] NoiseInitReset = 32'h0001_0000;

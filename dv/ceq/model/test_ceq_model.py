@@ -182,7 +182,7 @@ def test_tracker_hand():
 def test_registers():
     model = cm.CeqModel()
     assert model.apb_read(1, cm.REG_ID) == (0x4B434551, 0)
-    assert model.apb_read(1, cm.REG_VERSION) == (0x00010000, 0)
+    assert model.apb_read(1, cm.REG_VERSION) == (0x01000000, 0)
     assert model.apb_read(1, cm.REG_NOISE_FLOOR) == (1, 0)
     assert model.apb_read(1, 0x104) == (0x800, 0)
     assert model.apb_read(1, 0x108) == (0x10000, 0)

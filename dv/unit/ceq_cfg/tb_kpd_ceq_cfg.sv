@@ -222,7 +222,7 @@ module tb_kpd_ceq_cfg;
     int cell_id, index;
     case (kind_of(addr, cell_id, index))
       K_ID: return 32'h4B43_4551;
-      K_VERSION: return 32'h0001_0000;
+      K_VERSION: return 32'h0100_0000;
       K_CTRL: return {31'd0, m_ctrl};
       K_STATUS: return {20'd0, m_commit, update_pending, run_open};
       K_IRQ_STATUS: return {27'd0, m_irq_status};
@@ -461,7 +461,7 @@ module tb_kpd_ceq_cfg;
     rd(12'h000, value);
     check(value == 32'h4B43_4551, "ID");
     rd(12'h004, value);
-    check(value == 32'h0001_0000, "VERSION");
+    check(value == 32'h0100_0000, "VERSION");
     rd(12'h01C, value);
     check(value == 32'h1, "NOISE_FLOOR reset");
     rd(cell_addr(2, 'h04), value);
@@ -489,7 +489,7 @@ module tb_kpd_ceq_cfg;
     check(value == 32'h4B43_4551, "ID written");
     wr(12'h004, 32'h0);
     rd(12'h004, value);
-    check(value == 32'h0001_0000, "VERSION written");
+    check(value == 32'h0100_0000, "VERSION written");
     finish_test("access_types_and_errors");
   endtask
 
