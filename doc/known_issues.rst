@@ -43,18 +43,3 @@ reported but does not fail the run.
    * - ram_drain_with_input_single_prb
      - test
      - The same with runs of one PRB: 153 beats in 186 cycles (``make test-ceq_pack``), for the same reason.
-   * - M36
-     - test
-     - Mutant of the reset value of ``last_group_reg`` in ``kpd_ceq_in_entry.v`` survives ``make test-ceq_in``. The register is compared only while a run is open, and every run's first beat writes it, so the mutant looks equivalent. No equivalence proof has been run.
-   * - M38
-     - test
-     - Mutant of the reset value of ``prev_slot_reg`` in ``kpd_ceq_in_entry.v`` survives ``make test-ceq_in``. It is read only while ``had_run_reg`` of the cell is set, which the first run of the cell writes together with it, so the mutant looks equivalent. No equivalence proof has been run.
-   * - M42
-     - test
-     - Mutant of the reset value of ``zero_valid_reg`` in ``kpd_ceq_in_out.v`` survives ``make test-ceq_in``. The field means nothing without ``grp_valid`` and ``grp_marker``, which reset low, and every marker writes it, so the mutant looks equivalent. No equivalence proof has been run.
-   * - M56
-     - test
-     - Mutant ``t_wide < T_LOW`` to ``t_wide <= T_LOW`` in ``kpd_ceq_eq.v`` survives ``make test-ceq_eq``. At ``t_wide = T_LOW`` both branches store ``T_LOW``, so it is equivalent by inspection. No equivalence proof has been run.
-   * - M57
-     - test
-     - Mutant ``llr_full > LLR_HIGH`` to ``llr_full >= LLR_HIGH`` in the LLR register of ``kpd_ceq_eq.v`` survives ``make test-ceq_eq``. At ``llr_full = 31`` both branches store 31, and the saturation count is taken from a separate comparison, so it is equivalent by inspection. No equivalence proof has been run.

@@ -168,7 +168,7 @@ Survivors, waivers and table rules
 ----------------------------------
 
 A survivor gets a new test that kills it, or it is proved equivalent to the
-original RTL with ``eqy`` or ``mcy``. An equivalent row has the status
+original RTL with ``sby``, ``eqy`` or ``mcy``. An equivalent row has the status
 ``equivalent: <proof>``, where the proof names the script and its result.
 At most two rows may instead have the status ``waived: <reason>``. Such a
 survivor is listed in the run but is not counted as failed, and the run fails
@@ -185,6 +185,69 @@ M31, so the table again holds 30 rows. When a change above a row moves its uncha
 the run reports it as ``line gone`` with the new place (``now at line N``),
 and only the line number of the row is updated. ``run --record`` writes the outcomes into the status
 column and leaves waived and equivalent rows alone.
+
+Equivalence proofs
+------------------
+
+``make mutants-proofs`` runs the proof of every equivalent row, each in its
+own folder under ``build/mutants/proofs/``. The recipe copies the RTL there,
+makes the mutant with ``sed`` in a renamed copy of the module, checks that
+the new text is on the recorded line and fails unless every task of the
+script ends as expected.
+
+Most proofs are miters in ``dv/mutants/``. Both copies of the module share
+every input and start in the same state apart from the mutated register,
+and the first cycle is a common reset. From the next cycle on, ``sby``
+asserts that the outputs are equal, together with an invariant that names
+every register of both copies and says where the mutated one may differ.
+k-induction closes on that invariant at depth 2 or 3, so the result holds
+for any number of cycles and any later reset. Where the script has a
+second task, it asserts the mutated register or the masked output equal in
+every cycle and is expected to fail, which shows that the miter sees the
+mutant. In the channel estimator's scripts it fails in the first cycle
+after reset.
+
+A proof of a submodule covers its unit, because the rest of the unit sees
+only the submodule's ports. The channel estimator's proofs are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Row
+     - Module
+     - What is shown
+   * - M36
+     - ``kpd_ceq_in_entry``
+     - Every output is equal. ``last_group_reg`` may differ only while no
+       run is open (``open_reg`` low). It is read only while a run is
+       open, and the beat that opens a run writes it.
+   * - M38
+     - ``kpd_ceq_in_entry``
+     - Every output is equal. ``prev_slot_reg`` of a cell may differ only
+       while ``had_run_reg`` of that cell is low. It is read only while that
+       bit is set, and the first beat that sets it writes the slot.
+   * - M42
+     - ``kpd_ceq_in_out``
+     - Every output is equal, and ``grp_zero_valid`` is compared while
+       ``grp_valid`` is asserted. Without that mask it differs, because the
+       mutant drives it high during reset and in the first cycle after,
+       with no token. The field only describes a token. The unit
+       testbench reads it only with ``grp_valid``, and in the block only
+       the packer uses it, on a valid marker.
+   * - M56
+     - ``kpd_ceq_eq``
+     - Every register and output is equal. At ``t_wide = T_LOW`` both
+       branches store ``T_LOW``.
+   * - M57
+     - ``kpd_ceq_eq``
+     - Every register and output is equal, ``ev_saturated`` included. At
+       ``llr_full = 31`` both branches store 31, and the saturation count
+       comes from its own comparison, which the mutant does not touch.
+
+The ``kpd_ceq_in_out`` and ``kpd_ceq_eq`` miters use Bitwuzla, because
+Yices did not finish the induction step of the M42 miter, with its ring of
+16 beats, in ten minutes.
 
 Table
 -----
@@ -554,7 +617,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``last_group_reg   <= {GROUP_W{1'b1}};``
      - test-ceq_in
      - 20261222
-     - survived test-ceq_in
+     - equivalent: dv/mutants/M36.sby (miter ceq_entry_miter.sv), k-induction shows every output of kpd_ceq_in_entry equal from reset, with last_group_reg equal whenever a run is open, and the strict task fails as expected
    * - M37
      - ``rtl/ceq/kpd_ceq_in_entry.v``
      - 153
@@ -574,7 +637,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};``
      - test-ceq_in
      - 20261222
-     - survived test-ceq_in
+     - equivalent: dv/mutants/M38.sby (miter ceq_entry_miter.sv), k-induction shows every output of kpd_ceq_in_entry equal from reset, with prev_slot_reg of a cell equal whenever had_run_reg of the cell is set, and the strict task fails as expected
    * - M39
      - ``rtl/ceq/kpd_ceq_in_frame.v``
      - 229
@@ -614,7 +677,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``zero_valid_reg <= 1'b1;``
      - test-ceq_in
      - 20261222
-     - survived test-ceq_in
+     - equivalent: dv/mutants/M42.sby (miter M42_miter.sv), k-induction shows every output of kpd_ceq_in_out equal from reset, with grp_zero_valid compared only while grp_valid is asserted. Unmasked it differs during reset and in the first cycle after, where the unmasked task fails as expected
    * - M43
      - ``rtl/ceq/kpd_ceq_dmrs.v``
      - 69
@@ -754,7 +817,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``end else if (t_wide <= T_LOW) begin``
      - test-ceq_eq
      - 20261222
-     - survived test-ceq_eq
+     - equivalent: dv/mutants/M56.sby (miter ceq_eq_miter.sv), k-induction shows every register and output of kpd_ceq_eq equal, because at t_wide = T_LOW both branches store T_LOW
    * - M57
      - ``rtl/ceq/kpd_ceq_eq.v``
      - 444
@@ -764,7 +827,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (llr_full >= LLR_HIGH) llr_reg[part] <= LLR_HIGH[LLR_W-1:0];``
      - test-ceq_eq
      - 20261222
-     - survived test-ceq_eq
+     - equivalent: dv/mutants/M57.sby (miter ceq_eq_miter.sv), k-induction shows every register and output of kpd_ceq_eq equal, ev_saturated included, because at llr_full = 31 both branches store 31
    * - M58
      - ``rtl/ceq/kpd_ceq_pack.v``
      - 243

@@ -19,7 +19,7 @@ mutants-ci:
 # Equivalence proofs of surviving mutants. Every proof runs in its own folder
 # on copies, with the mutant made there by sed and checked before the run.
 MUTANT_PROOFS = $(MUTANT_BUILD)/proofs
-MUTANT_PROOF_IDS = M08 M19 M28
+MUTANT_PROOF_IDS = M08 M19 M28 M36 M38 M42 M56 M57
 MUTANT_DIR = $(ROOT)/dv/mutants
 
 .PHONY: $(addprefix mutants-proof-,$(MUTANT_PROOF_IDS) M09)
@@ -89,3 +89,60 @@ mutants-proof-M28:
 	! grep -q "Failed to prove\|Could not prove" $(MUTANT_PROOFS)/M28/eqy.log || { echo "FAIL mutant_proof_M28: unproved partitions"; exit 1; }
 	grep -q "Successfully proved designs equivalent" $(MUTANT_PROOFS)/M28/eqy.log || { echo "FAIL mutant_proof_M28: no final verdict"; exit 1; }
 	@echo "PASS mutant_proof_M28"
+
+# The channel estimator's proofs. M36 and M38 share the miter of the input
+# register, M56 and M57 the miter of the equalizer.
+mutants-proof-M36:
+	rm -rf $(MUTANT_PROOFS)/M36
+	mkdir -p $(MUTANT_PROOFS)/M36/ceq
+	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M36/ceq/
+	cp $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v $(MUTANT_DIR)/ceq_entry_miter.sv $(MUTANT_DIR)/M36.sby $(MUTANT_PROOFS)/M36/
+	sed -e "124s/last_group_reg   <= {GROUP_W{1.b0}};/last_group_reg   <= {GROUP_W{1'b1}};/" \
+	  -e 's/^module kpd_ceq_in_entry (/module kpd_ceq_in_entry_mutant (/' \
+	  $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v > $(MUTANT_PROOFS)/M36/mutant.v
+	sed -n 124p $(MUTANT_PROOFS)/M36/mutant.v | grep -q "last_group_reg   <= {GROUP_W{1'b1}};"
+	$(call sby_check,$(MUTANT_PROOFS)/M36,M36)
+
+mutants-proof-M38:
+	rm -rf $(MUTANT_PROOFS)/M38
+	mkdir -p $(MUTANT_PROOFS)/M38/ceq
+	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M38/ceq/
+	cp $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v $(MUTANT_DIR)/ceq_entry_miter.sv $(MUTANT_DIR)/M38.sby $(MUTANT_PROOFS)/M38/
+	sed -e "202s/prev_slot_reg\[cell_index\] <= {SLOT_W{1.b0}};/prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};/" \
+	  -e 's/^module kpd_ceq_in_entry (/module kpd_ceq_in_entry_mutant (/' \
+	  $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v > $(MUTANT_PROOFS)/M38/mutant.v
+	sed -n 202p $(MUTANT_PROOFS)/M38/mutant.v | grep -q "prev_slot_reg\[cell_index\] <= {SLOT_W{1'b1}};"
+	$(call sby_check,$(MUTANT_PROOFS)/M38,M38)
+
+mutants-proof-M42:
+	rm -rf $(MUTANT_PROOFS)/M42
+	mkdir -p $(MUTANT_PROOFS)/M42/ceq
+	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M42/ceq/
+	cp $(ROOT)/rtl/ceq/kpd_ceq_in_out.v $(MUTANT_DIR)/M42_miter.sv $(MUTANT_DIR)/M42.sby $(MUTANT_PROOFS)/M42/
+	sed -e "149s/zero_valid_reg <= 1.b0;/zero_valid_reg <= 1'b1;/" \
+	  -e 's/^module kpd_ceq_in_out #(/module kpd_ceq_in_out_mutant #(/' \
+	  $(ROOT)/rtl/ceq/kpd_ceq_in_out.v > $(MUTANT_PROOFS)/M42/mutant.v
+	sed -n 149p $(MUTANT_PROOFS)/M42/mutant.v | grep -q "zero_valid_reg <= 1'b1;"
+	$(call sby_check,$(MUTANT_PROOFS)/M42,M42)
+
+mutants-proof-M56:
+	rm -rf $(MUTANT_PROOFS)/M56
+	mkdir -p $(MUTANT_PROOFS)/M56/ceq
+	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M56/ceq/
+	cp $(ROOT)/rtl/ceq/kpd_ceq_eq.v $(MUTANT_DIR)/ceq_eq_miter.sv $(MUTANT_DIR)/M56.sby $(MUTANT_PROOFS)/M56/
+	sed -e "426s/end else if (t_wide < T_LOW) begin/end else if (t_wide <= T_LOW) begin/" \
+	  -e 's/^module kpd_ceq_eq (/module kpd_ceq_eq_mutant (/' \
+	  $(ROOT)/rtl/ceq/kpd_ceq_eq.v > $(MUTANT_PROOFS)/M56/mutant.v
+	sed -n 426p $(MUTANT_PROOFS)/M56/mutant.v | grep -q "end else if (t_wide <= T_LOW) begin"
+	$(call sby_check,$(MUTANT_PROOFS)/M56,M56)
+
+mutants-proof-M57:
+	rm -rf $(MUTANT_PROOFS)/M57
+	mkdir -p $(MUTANT_PROOFS)/M57/ceq
+	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M57/ceq/
+	cp $(ROOT)/rtl/ceq/kpd_ceq_eq.v $(MUTANT_DIR)/ceq_eq_miter.sv $(MUTANT_DIR)/M57.sby $(MUTANT_PROOFS)/M57/
+	sed -e "444s/if (llr_full > LLR_HIGH) llr_reg/if (llr_full >= LLR_HIGH) llr_reg/" \
+	  -e 's/^module kpd_ceq_eq (/module kpd_ceq_eq_mutant (/' \
+	  $(ROOT)/rtl/ceq/kpd_ceq_eq.v > $(MUTANT_PROOFS)/M57/mutant.v
+	sed -n 444p $(MUTANT_PROOFS)/M57/mutant.v | grep -q "if (llr_full >= LLR_HIGH) llr_reg\[part\] <= LLR_HIGH\[LLR_W-1:0\];"
+	$(call sby_check,$(MUTANT_PROOFS)/M57,M57)
