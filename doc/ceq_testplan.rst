@@ -161,3 +161,30 @@ cycles, sets CTRL.ENABLE and every IRQ_ENABLE bit and idles 400 more with
 ``irq`` low, and repeats the reset, the reads and the idle cycles. Every
 access must complete without a wait state. ``make gls-ceq-reset-rtl`` runs
 the same testbench on the RTL.
+
+Regression
+----------
+
+``make regress-ceq-cov SEEDS=500`` runs seeds 1 to 500 on the coverage build
+of the top-level testbench. Every LLR beat and register read is compared with
+the model as in ``make regress-ceq``, and the coverage of the seeds alone is
+merged and reported with the exclusions and cover points of ``make
+coverage-ceq``. The target starts from an empty build folder, runs
+``CEQ_JOBS`` simulations at once (2 unless set) and is not part of CI. It
+also writes how often each random setting was drawn to
+``build/ceq_regress_cov/settings.txt``. Besides the settings above, about two
+seeds in five end with a COMMIT that completes between two cycles before and
+two cycles after the first beat of a run in a new slot. That draw comes from
+a random stream of its own, so the earlier steps of every seed are the same
+as before it was added.
+
+Over seeds 1 to 500, ``make regress-ceq-cov SEEDS=500`` passed 499 seeds.
+Seed 103 fails. After a COMMIT that completes one cycle after the first beat
+of a cell's first run and a later change of the cell's antenna count, the
+LLRs and NOISE_EST of the next slot differ from the model. The same run
+measured 98.7 % of the lines (298 of 302), 99.0 % of the branches (410 of
+414) and 25 of the 27 cover points. The random seeds never hit
+``ceq_marker_no_prb`` and ``ceq_reset_mid_run``. ``make coverage-ceq``
+reported 98.7 % and 99.0 % for the directed scenarios and unit benches. With
+three jobs on a shared machine, the target took 67 minutes, of which
+generating the stimulus took 63 and simulating and checking the seeds 3.5.

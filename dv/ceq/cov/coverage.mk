@@ -9,6 +9,10 @@ CEQ_COV_BENCH   = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --timescale 1ns/1ps --coverage-line --coverage-user -I$(ROOT)/rtl/ceq -I$(ROOT)/rtl/common
 
+CEQ_COV_REPORT  = $(PYTHON) $(COV_SCRIPT) report \
+                  --exclusions $(ROOT)/dv/ceq/cov/exclusions.txt --testplan $(ROOT)/doc/ceq_testplan.rst \
+                  --root $(ROOT) --rtl rtl/ceq/ --cover-file dv/sva/kpd_ceq_cover.sv
+
 # $(call CEQ_COV_BUILD_BENCH,unit,top module,sources)
 CEQ_COV_BUILD_BENCH = mkdir -p $(CEQ_COV_BUILD)/$(1) && \
                       $(CEQ_COV_BENCH) --top-module $(2) -Mdir $(CEQ_COV_BUILD)/$(1)/obj -o $(2)_cov $(3) \
@@ -17,7 +21,7 @@ CEQ_COV_BUILD_BENCH = mkdir -p $(CEQ_COV_BUILD)/$(1) && \
 # $(call CEQ_COV_RUNNER,unit,top module): a wrapper giving every run its own data file
 CEQ_COV_RUNNER  = $(call COV_WRAP,$(CEQ_COV_BUILD)/$(1)/run,$(1),$(CEQ_COV_BUILD)/$(1)/obj/$(2)_cov)
 
-.PHONY: coverage-ceq coverage-ceq-report $(addprefix cov-,$(CEQ_COV_UNITS))
+.PHONY: coverage-ceq coverage-ceq-report regress-ceq-cov $(addprefix cov-,$(CEQ_COV_UNITS))
 
 coverage-ceq:
 	@rm -rf $(CEQ_COV_DAT) $(CEQ_COV_LOGS)
@@ -26,9 +30,7 @@ coverage-ceq:
 	@$(COV_MAKE) coverage-ceq-report
 
 coverage-ceq-report:
-	$(PYTHON) $(COV_SCRIPT) report --dat $(CEQ_COV_DAT) --logs $(CEQ_COV_LOGS) --units "$(CEQ_COV_UNITS)" \
-	  --exclusions $(ROOT)/dv/ceq/cov/exclusions.txt --testplan $(ROOT)/doc/ceq_testplan.rst --root $(ROOT) \
-	  --out $(CEQ_COV_BUILD) --rtl rtl/ceq/ --cover-file dv/sva/kpd_ceq_cover.sv
+	$(CEQ_COV_REPORT) --dat $(CEQ_COV_DAT) --logs $(CEQ_COV_LOGS) --units "$(CEQ_COV_UNITS)" --out $(CEQ_COV_BUILD)
 
 cov-ceq-run-%:
 	@mkdir -p $(CEQ_COV_LOGS)
@@ -80,3 +82,27 @@ cov-ceq_cfg:
 cov-ceq_top:
 	$(MAKE) --no-print-directory cov-ceq-top
 	cp $(CEQ_TB_BUILD)/cov/*.dat $(CEQ_COV_DAT)/
+
+# Random seeds 1 to SEEDS on the top-level testbench's coverage build, every LLR
+# checked against the model as in regress-ceq, and their data merged alone.
+CEQ_RCOV_BUILD  = $(BUILD)/ceq_regress_cov
+CEQ_RCOV_CASES  = $(CEQ_RCOV_BUILD)/cases
+CEQ_RCOV_DAT    = $(CEQ_RCOV_BUILD)/dat
+CEQ_RCOV_LOGS   = $(CEQ_RCOV_BUILD)/logs
+
+regress-ceq-cov:
+	@rm -rf $(CEQ_RCOV_BUILD)
+	@mkdir -p $(CEQ_RCOV_CASES) $(CEQ_RCOV_DAT) $(CEQ_RCOV_LOGS)
+	@$(CEQ_PY) $(CEQ_SCRIPTS)/gen_ceq_case.py -j $(CEQ_JOBS) -o $(CEQ_RCOV_CASES) \
+	  --settings $(CEQ_RCOV_BUILD)/settings.txt $(addprefix --seed ,$(CEQ_SEEDS))
+	@cat $(CEQ_RCOV_BUILD)/settings.txt
+	@$(MAKE) --no-print-directory $(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top || { echo "FAIL regress-ceq-cov"; exit 1; }
+	@start=$$(date +%s); \
+	$(CEQ_RUN) --label regress-ceq-cov --out $(CEQ_RCOV_BUILD)/runs --coverage-dir $(CEQ_RCOV_DAT) \
+	  --cmd "$(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top $(CEQ_RUNFLAGS)" \
+	  $(addprefix $(CEQ_RCOV_CASES)/random_,$(addsuffix .stim,$(CEQ_SEEDS))) > $(CEQ_RCOV_LOGS)/regress.log 2>&1; \
+	echo $$? > $(CEQ_RCOV_LOGS)/regress.rc; \
+	grep '^FAIL \|passed,' $(CEQ_RCOV_LOGS)/regress.log; \
+	grep -q '^FAIL ' $(CEQ_RCOV_LOGS)/regress.log && echo "the failures are described in $(CEQ_RCOV_LOGS)/regress.log"; \
+	echo "regress-ceq-cov: $(words $(CEQ_SEEDS)) seeds in $$(( $$(date +%s) - start )) s on $(CEQ_JOBS) jobs"
+	@$(CEQ_COV_REPORT) --dat $(CEQ_RCOV_DAT) --logs $(CEQ_RCOV_LOGS) --units regress --out $(CEQ_RCOV_BUILD)

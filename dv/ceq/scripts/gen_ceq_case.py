@@ -569,10 +569,42 @@ def random_scenario(seed):
             steps.append({"op": "reset", "cycles": int(rng.integers(1, 6))})
             steps.extend(s for s in steps[:steps.index({"op": "quiesce"})] if s["op"] != "quiesce")
             steps.append({"op": "quiesce"})
+
+    # The COMMIT near a first beat is drawn last, from a stream of its own, so
+    # that every seed keeps the steps and stimulus it had before this draw.
+    extra = np.random.default_rng((1000 + seed, 1))
+    if extra.random() < 0.4:
+        steps.extend(commit_timing_steps(extra, coresets, steps, (slot + 2) % 80))
     return {"name": "random_%d" % seed, "seed": seed,
             "description": "constrained-random scenario of seed %d" % seed,
             "snr_db": float(rng.choice([5.0, 15.0, 30.0])), "channel": "multipath",
             "amplitude": int(rng.choice([1024, 4096, 12000])), "steps": steps}
+
+
+def commit_timing_steps(rng, coresets, steps, slot):
+    """COMMIT completing within two cycles of the first beat of a run in a new slot."""
+    cells = sorted(coresets)
+    descs = {(s["cell"], s["coreset"]): s for s in steps if s["op"] == "desc"}
+    sent = [c for c in cells if any(set(range(descs[(c, k)]["groups"]["count"]))
+                                    - set(descs[(c, k)]["groups"]["holes"]) for k in coresets[c])]
+    if not sent:
+        return []
+    cell = int(rng.choice(sent))
+    committed = [cell] + [c for c in cells if c != cell and rng.random() < 0.3]
+    extra = [{"op": "quiesce"},
+             {"op": "write", "addr": cm.CELL_BASE + cm.CELL_STRIDE * cell + cm.CR_LLR_SCALE,
+              "data": int(rng.integers(0x80, 0x2000))}]
+    if rng.random() < 0.5:
+        extra.append(dict(descs[(cell, coresets[cell][0])], W=int(rng.choice([1, 3, 5, 7]))))
+    runs = [{"coreset": k, "prbs": {"count": int(rng.integers(2, 12))}} for k in coresets[cell]]
+    extra.append({"op": "sync_commit", "cells": committed, "offset": int(rng.integers(-2, 3)),
+                  "symbol": {"cell": cell, "slot": slot, "symbol": 0, "runs": runs}})
+
+    # the next slot shows the copy of every committed cell
+    for c in committed:
+        extra.append({"op": "symbol", "cell": c, "slot": (slot + 1) % 80, "symbol": 0,
+                      "runs": [{"coreset": coresets[c][0], "prbs": {"count": 4}}]})
+    return extra
 
 
 def random_fault(rng):
@@ -589,6 +621,77 @@ def random_fault(rng):
     return {"kind": "set", "at": at, "prb": 274}
 
 
+def random_settings(scenario):
+    """Settings a random scenario draws, as (setting, value) pairs to be counted.
+
+    Steps that the reset draw sends again are the same objects as the
+    originals, so they are counted once.
+    """
+    seen = set()
+    steps = [s for s in scenario["steps"] if id(s) not in seen and not seen.add(id(s))]
+    cells = sorted({s["cell"] for s in steps if s["op"] == "cell"})
+    pairs = [("cells", len(cells)), ("snr_db", scenario["snr_db"]),
+             ("amplitude", scenario["amplitude"])]
+    for s in steps:
+        op = s["op"]
+        if op == "cell" and "antennas" in s:
+            pairs.append(("antennas", s["antennas"]))
+        elif op == "desc":
+            count = s["groups"]["count"]
+            holes = sum(1 for g in set(s["groups"]["holes"]) if g < count)
+            pairs += [("granularity", s["gran"]), ("reference point", s["ref"]),
+                      ("W", s["W"]), ("L", s["L"]), ("duration", s["D"]),
+                      ("bitmap holes", holes)]
+        elif op == "ready":
+            pairs.append(("backpressure", "random" if "random" in s else "stall"))
+        elif op == "symbol":
+            gap = s.get("gap", 0)
+            most = int(gap.split(":")[1]) if isinstance(gap, str) else gap
+            pairs.append(("beat gap", "0 to %d cycles" % most if most else "none"))
+            for run in s["runs"]:
+                prbs = run["prbs"]
+                if isinstance(prbs, dict):
+                    pairs.append(("run PRB step", prbs.get("step", 1)))
+                    pairs.append(("run PRB count", "limited" if "count" in prbs else "all"))
+                for fault in run.get("faults", []):
+                    pairs.append(("run fault", fault["kind"] if fault["kind"] != "set" else
+                                  "set " + "/".join(k for k in fault if k not in ("kind", "at"))))
+                if not run.get("run_end", True):
+                    pairs.append(("run fault", "no run end"))
+        elif op == "commit":
+            pairs.append(("COMMIT", "at start" if s is steps[[t["op"] for t in steps]
+                                                             .index("commit")] else "mid-traffic"))
+        elif op == "sync_commit":
+            pairs.append(("COMMIT", "first-beat offset %+d" % s["offset"]))
+        elif op in ("reset", "floor", "check"):
+            pairs.append(("other", op))
+        elif op == "ctrl" and not s.get("enable", 1):
+            pairs.append(("other", "CTRL.ENABLE cleared"))
+    kinds = {key for key, _ in pairs}
+    for key in ("backpressure", "COMMIT"):
+        if key not in kinds:
+            pairs.append((key, "none"))
+    return pairs
+
+
+def write_settings(path, scenarios):
+    """Histogram of the random settings over the seeds, one setting a line."""
+    counts = {}
+    seeds = {}
+    for scenario in scenarios:
+        pairs = random_settings(scenario)
+        for pair in pairs:
+            counts[pair] = counts.get(pair, 0) + 1
+        for pair in set(pairs):
+            seeds[pair] = seeds.get(pair, 0) + 1
+    with open(path, "w") as f:
+        f.write("%d random seeds: setting, value, times drawn, seeds drawing it\n"
+                % len(scenarios))
+        for key, value in sorted(counts, key=lambda p: (p[0], str(p[1]))):
+            f.write("%-16s %-22s %6d %5d\n" % (key, value, counts[(key, value)],
+                                                seeds[(key, value)]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("scenarios", nargs="*", help="scenario JSON files")
@@ -596,6 +699,8 @@ def main():
                         help="random scenario of this seed")
     parser.add_argument("-o", "--out", required=True, help="output folder")
     parser.add_argument("-j", "--jobs", type=int, default=1, help="scenarios built at once")
+    parser.add_argument("--settings", default=None,
+                        help="write the histogram of the random seeds' settings here")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     jobs = []
@@ -607,6 +712,8 @@ def main():
         jobs.append((name, scenario))
     for seed in args.seed:
         jobs.append(("random_%d" % seed, random_scenario(seed)))
+    if args.settings:
+        write_settings(args.settings, [scenario for name, scenario in jobs[len(args.scenarios):]])
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
             pool.starmap(build_one, [(name, scenario, args.out) for name, scenario in jobs])

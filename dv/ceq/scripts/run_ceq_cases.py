@@ -70,6 +70,7 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     if args.coverage_dir:
+        args.coverage_dir = os.path.abspath(args.coverage_dir)
         os.makedirs(args.coverage_dir, exist_ok=True)
     stims = [os.path.abspath(s) for s in args.stims]
     args.out = os.path.abspath(args.out)

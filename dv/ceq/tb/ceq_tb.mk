@@ -98,7 +98,8 @@ regress-ceq-ci: $(CEQ_GEN_SRC)
 regress-ceq: $(CEQ_GEN_SRC)
 	@mkdir -p $(CEQ_TB_BUILD)/regress
 	@$(CEQ_PY) $(CEQ_SCRIPTS)/gen_ceq_case.py -j $(CEQ_JOBS) -o $(CEQ_TB_BUILD)/regress \
-	  $(addprefix --seed ,$(CEQ_SEEDS))
+	  --settings $(CEQ_TB_BUILD)/regress/settings.txt $(addprefix --seed ,$(CEQ_SEEDS))
+	@cat $(CEQ_TB_BUILD)/regress/settings.txt
 	@$(MAKE) --no-print-directory $(CEQ_TB_BUILD)/obj/Vtb_ceq_top || { echo "FAIL regress-ceq"; exit 1; }
 	@$(CEQ_RUN) --label regress-ceq --out $(CEQ_TB_BUILD)/regress/runs \
 	  --cmd "$(CEQ_TB_BUILD)/obj/Vtb_ceq_top $(CEQ_RUNFLAGS)" \
