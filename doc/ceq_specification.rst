@@ -219,6 +219,11 @@ IRQ_STATUS.FLOOR. ``sum`` is 45 bits and ``count`` at most 3,296, so 12 bits.
 value over later copies, over CTRL.ENABLE and over a disable. After reset it
 is 0 and the cell is disabled.
 
+``alpha`` is the cell's active value when the ``tlast`` beat is taken, after
+any copy that the beat triggers. A copy triggered by the cell's next run
+can reach the tracker before the close does, and its ``alpha`` applies
+only from the next update.
+
 The LLR scale is a mantissa ``M`` (16 bits, unsigned) and a shift ``e``
 (0 to 47), so that ``M 2^-(15 + e)`` is close to ``X / (256 sigma2)`` with
 ``X`` the cell's LLR_SCALE. With ``Q(e) = floor(X 2^(7 + e) / sigma2)``:
@@ -386,9 +391,11 @@ taken in cycle ``b`` triggers the copy of its cell in cycle ``b + 1`` when
 COMMIT is pending in cycle ``b + 1`` (a COMMIT write that completed in cycle
 ``b`` or earlier) and the cell has had a run with a different slot. The run
 then uses the new active bank. A cell with a pending COMMIT and no previous
-run is copied in the cycle after the COMMIT write. The previous run is
-forgotten when CTRL.ENABLE is cleared and when the cell is disabled in the
-active bank.
+run is copied in the cycle after the COMMIT write. A first beat that is held
+at the input for its cell's update was still taken in cycle ``b``, so its
+run already counts, and a COMMIT written during the hold waits for the next
+slot boundary. The previous run is forgotten when CTRL.ENABLE is cleared and
+when the cell is disabled in the active bank.
 
 An APB write to the shadow bank takes effect at the end of its access
 cycle, so a write that completes in cycle ``b`` is in a copy made in cycle
@@ -516,6 +523,11 @@ A group token is valid for one cycle and there is no ready: the units after
      - out
      - 4
      - STATUS fields.
+   * - ``close_alpha``
+     - out
+     - 4 x 4
+     - ``alpha`` of each cell as the cell's last ``tlast`` beat left the
+       input register, for the noise update of that ``tlast``.
 
 .. list-table:: ``kpd_ceq_dmrs``
    :header-rows: 1
@@ -607,7 +619,8 @@ A group token is valid for one cycle and there is no ready: the units after
    * - ``cell_active``, ``noise_floor``
      - in
      - 4 x 55, 32
-     - Active settings and NOISE_FLOOR.
+     - Active settings, with ``alpha`` replaced by ``close_alpha`` of
+       ``kpd_ceq_in``, and NOISE_FLOOR.
    * - ``commit_take``
      - in
      - 4

@@ -630,7 +630,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_in (assertion a_credit_range)
    * - M38
      - ``rtl/ceq/kpd_ceq_in_entry.v``
-     - 202
+     - 209
      - ceq_in
      - data
      - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b0}};``

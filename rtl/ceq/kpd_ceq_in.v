@@ -54,7 +54,8 @@ module kpd_ceq_in (
     output wire [                    `KPD_CEQ_CELLS-1:0] ev_framing,
     output wire [                    `KPD_CEQ_CELLS-1:0] ev_overlap,
     output wire [                    `KPD_CEQ_CELLS-1:0] run_open,
-    output wire [                    `KPD_CEQ_CELLS-1:0] update_pending
+    output wire [                    `KPD_CEQ_CELLS-1:0] update_pending,
+    output wire [   `KPD_CEQ_CELLS*`KPD_CEQ_ALPHA_W-1:0] close_alpha
 );
 
   localparam CELLS = `KPD_CEQ_CELLS;
@@ -120,6 +121,36 @@ module kpd_ceq_in (
       .run_open        (run_open),
       .update_pending  (update_pending)
   );
+
+  // The noise update of a tlast uses the alpha of that moment. A COMMIT copy
+  // triggered by the cell's next run can land before the close reaches the
+  // tracker, so we keep the alpha here. At most one update of a cell is in
+  // flight, because a run's first beat waits for it.
+  localparam ALPHA_W = `KPD_CEQ_ALPHA_W;
+  wire    [CELLS*ALPHA_W-1:0] active_alpha;
+  reg     [      ALPHA_W-1:0] close_alpha_reg[0:CELLS-1];
+  integer                     alpha_cell;
+
+  generate
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin : g_alpha
+      // only the alpha field is kept
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CFG_W-1:0] settings = cell_active[cell_index*CFG_W+:CFG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign active_alpha[cell_index*ALPHA_W+:ALPHA_W] = settings[`KPD_CEQ_C_ALPHA];
+      assign close_alpha[cell_index*ALPHA_W+:ALPHA_W]  = close_alpha_reg[cell_index];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (alpha_cell = 0; alpha_cell < CELLS; alpha_cell = alpha_cell + 1) begin
+        close_alpha_reg[alpha_cell] <= {ALPHA_W{1'b0}};
+      end
+    end else if (s0_go && s0_tlast) begin
+      close_alpha_reg[s0_cell] <= active_alpha[s0_cell*ALPHA_W+:ALPHA_W];
+    end
+  end
 
   // check stages
   wire [    `KPD_CEQ_CELL_W-1:0] map_read_cell;

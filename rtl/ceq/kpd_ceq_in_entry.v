@@ -180,9 +180,16 @@ module kpd_ceq_in_entry (
       (prev_slot_reg[s0_cell_reg] != s0_slot_reg);
   reg [CELLS-1:0] take;
 
+  // A held first beat counts as its cell's run from the cycle it was taken,
+  // but had_run_reg is only set when it leaves. We block the copy at once
+  // meanwhile, so that a COMMIT written during the wait waits for the slot
+  // boundary and cannot change the settings of the held run.
+  wire first_held = s0_valid_reg & ~s0_fresh_reg & s0_first_reg;
+
   always @(*) begin
     for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
-      take[cell_index] = (commit_pending[cell_index] & ~had_run_reg[cell_index]) |
+      take[cell_index] = (commit_pending[cell_index] & ~had_run_reg[cell_index] &
+          ~(first_held & (s0_cell_reg == cell_index[CELL_W-1:0]))) |
           (boundary & (s0_cell_reg == cell_index[CELL_W-1:0]));
     end
   end

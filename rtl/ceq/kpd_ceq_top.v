@@ -34,6 +34,8 @@ module kpd_ceq_top (
 );
 
   localparam CELLS = `KPD_CEQ_CELLS;
+  localparam CFG_W = `KPD_CEQ_CELL_CFG_W;
+  localparam ALPHA_W = `KPD_CEQ_ALPHA_W;
 
   // configuration
   wire                                      ctrl_enable;
@@ -114,6 +116,8 @@ module kpd_ceq_top (
   wire [            `KPD_CEQ_PAYLOAD_W-1:0] est_channel;
 
   // noise samples
+  wire [                 CELLS*ALPHA_W-1:0] close_alpha;
+  wire [                   CELLS*CFG_W-1:0] noise_settings;
   wire                                      noise_valid;
   wire [               `KPD_CEQ_CELL_W-1:0] noise_cell;
   wire [           `KPD_CEQ_GROUP_SQ_W-1:0] noise_sum;
@@ -214,7 +218,8 @@ module kpd_ceq_top (
       .ev_framing      (ev_framing),
       .ev_overlap      (ev_overlap),
       .run_open        (run_open),
-      .update_pending  (update_pending)
+      .update_pending  (update_pending),
+      .close_alpha     (close_alpha)
   );
 
   kpd_ceq_dmrs u_dmrs (
@@ -279,6 +284,21 @@ module kpd_ceq_top (
       .noise_close    (noise_close)
   );
 
+  // The tracker sees each cell's alpha as of the cell's last tlast beat.
+  genvar cell_index;
+  generate
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin : g_noise_settings
+      reg [CFG_W-1:0] settings;
+
+      always @(*) begin
+        settings = cell_active[cell_index*CFG_W+:CFG_W];
+        settings[`KPD_CEQ_C_ALPHA] = close_alpha[cell_index*ALPHA_W+:ALPHA_W];
+      end
+
+      assign noise_settings[cell_index*CFG_W+:CFG_W] = settings;
+    end
+  endgenerate
+
   kpd_ceq_noise u_noise (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -287,7 +307,7 @@ module kpd_ceq_top (
       .noise_sum  (noise_sum),
       .noise_count(noise_count),
       .noise_close(noise_close),
-      .cell_active(cell_active),
+      .cell_active(noise_settings),
       .noise_floor(noise_floor),
       .commit_take(commit_take),
       .update_done(update_done),
