@@ -66,43 +66,111 @@ test-tables:
 # Every test target runs even when an earlier one fails; the summary then
 # fails the run on any failure that the known-issues list does not name.
 LOGS         := $(BUILD)/logs
-CHECK_GROUPS := check-tests check-tests-ceq check-coverage check-formal check-mutants
 MUTANT_UNITS := cfg plan llrbuf sched gather rr scl crc \
                 ceq_cfg ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack
 
-run_logged = ( $(MAKE) --no-print-directory $(1) > $(LOGS)/$(1).log 2>&1; \
-               echo $$? > $(LOGS)/$(1).rc; echo "== $(1): exit $$(cat $(LOGS)/$(1).rc)" )
+# Targets run CHECK_JOBS at a time across all groups, and the job counts
+# inside them follow the core count, so a two-core machine is not swamped.
+NPROC        := $(shell nproc 2>/dev/null || echo 2)
+CHECK_JOBS   ?= $(shell n=$(NPROC); echo $$(( n >= 8 ? 5 : (n >= 3 ? n - 1 : 2) )))
+INNER_JOBS   := $(shell n=$(NPROC); echo $$(( n >= 8 ? 4 : 2 )))
+CHECK_VARS   := CEQ_JOBS=$(INNER_JOBS) COV_JOBS=$(INNER_JOBS) CEQ_COV_JOBS=$(INNER_JOBS)
 
-.PHONY: check check-tests check-tests-ceq check-coverage check-formal check-mutants
+# The longest targets start first. The others follow in group order, and
+# formal-ceq comes last: its runs have a wall-clock limit, and its bounded
+# runs time out when it starts while the machine is at its busiest.
+CHECK_FIRST  := mutants-ci coverage mutants-proofs perf-occupancy test-ceq-top test-top \
+                regress-ceq-ci formal test-ceq-top-sim coverage-ceq test-ceq_cfg \
+                test-ceq-model regress-ci test-scl
+CHECK_LAST   := formal-ceq
+
+CHECK_TARGETS = $(TESTS) $(CEQ_TESTS) coverage coverage-ceq formal formal-sim mutants-proofs \
+                formal-ceq formal-ceq-sim mutants-ci
+CHECK_ORDER   = $(CHECK_FIRST) $(filter-out $(CHECK_FIRST) $(CHECK_LAST),$(CHECK_TARGETS)) $(CHECK_LAST)
+
+# Targets that share a build, cases or a file list run one after another.
+log-perf-decoder log-regress-ci log-test-top-sim: | log-test-top
+log-perf-occasion: | log-perf-occupancy
+log-perf-plan: | log-perf-occasion
+log-regress-ceq-ci log-test-ceq-top-sim: | log-test-ceq-top
+log-coverage-ceq: | log-test-ceq-top log-test-ceq-top-sim
+log-perf-ceq-latency: | log-perf-ceq-throughput
+log-perf-ceq-load: | log-perf-ceq-latency
+
+# The three mutant proofs are independent, so they run side by side.
+CHECK_LEAF_FLAGS_mutants-proofs := -j3
+
+# Object files, archives and precompiled headers of a finished target go
+# away, which keeps the disk use of a whole run down. The binaries stay, so
+# the targets that run them later need no rebuild.
+CHECK_SCRATCH_test-cfg       := $(BUILD)/cfg
+CHECK_SCRATCH_test-crc       := $(BUILD)/crc
+CHECK_SCRATCH_test-gather    := $(BUILD)/gather
+CHECK_SCRATCH_test-llrbuf    := $(BUILD)/llrbuf
+CHECK_SCRATCH_test-plan      := $(BUILD)/plan
+CHECK_SCRATCH_test-ram       := $(BUILD)/ram
+CHECK_SCRATCH_test-rr        := $(BUILD)/rr
+CHECK_SCRATCH_test-sched     := $(BUILD)/sched
+CHECK_SCRATCH_test-scl       := $(BUILD)/scl
+CHECK_SCRATCH_test-top       := $(BUILD)/tb/obj
+CHECK_SCRATCH_test-top-sim   := $(BUILD)/tb/sim_obj
+CHECK_SCRATCH_perf-plan      := $(BUILD)/perf
+CHECK_SCRATCH_test-ceq-top   := $(BUILD)/ceq_tb/obj
+CHECK_SCRATCH_test-ceq-chain := $(BUILD)/ceq_chain
+CHECK_SCRATCH_perf-ceq-load  := $(BUILD)/ceq_perf
+CHECK_SCRATCH_coverage       := $(BUILD)/coverage
+CHECK_SCRATCH_coverage-ceq   := $(BUILD)/ceq_coverage $(BUILD)/ceq_tb/cov_obj
+$(foreach unit,$(filter ceq_%,$(UNIT_TESTS)),$(eval CHECK_SCRATCH_test-$(unit) := $(BUILD)/$(unit)))
+
+# the equivalence checker's partitions of the largest mutant proof, about 800 MB
+CHECK_SCRATCH_DIRS_mutants-proofs := $(BUILD)/mutants/proofs/M28/M28/partitions \
+                                     $(BUILD)/mutants/proofs/M28/M28/strategies
+
+scratch = $(if $(CHECK_SCRATCH_$(1)),find $(CHECK_SCRATCH_$(1)) -type f \
+            \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) -delete 2>/dev/null;) \
+          $(if $(CHECK_SCRATCH_DIRS_$(1)),rm -rf $(CHECK_SCRATCH_DIRS_$(1));) true
+
+# A target's own make runs without the jobserver of the check, as it would alone.
+LEAF_FLAGS = $(filter-out -j% --jobserver%,$(MAKEFLAGS))
+
+# Each target's wall time and the CPU time of its processes go to <target>.time.
+run_logged = ( start=$$(date +%s); \
+               MAKEFLAGS='$(LEAF_FLAGS)' $(MAKE) --no-print-directory $(CHECK_LEAF_FLAGS_$(1)) $(CHECK_VARS) $(1) \
+                 > $(LOGS)/$(1).log 2>&1; \
+               echo $$? > $(LOGS)/$(1).rc; \
+               { echo "wall $$(( $$(date +%s) - start )) s, then user and system time of the shell and of its children:"; \
+                 times; } > $(LOGS)/$(1).time; \
+               echo "== $(1): exit $$(cat $(LOGS)/$(1).rc)" )
+
+.PHONY: check check-tests check-tests-ceq check-coverage check-formal check-mutants \
+        $(addprefix log-,$(CHECK_TARGETS))
+
+$(addprefix log-,$(CHECK_TARGETS)): log-%:
+	@$(call run_logged,$*)
+	@$(call scratch,$*)
 
 test:
 	@mkdir -p $(LOGS)
-	@rm -f $(LOGS)/*.log $(LOGS)/*.rc
-	@$(MAKE) --no-print-directory -k -j2 check-tests check-tests-ceq
+	@rm -f $(LOGS)/*.log $(LOGS)/*.rc $(LOGS)/*.time
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) check-tests check-tests-ceq
 	@$(PYTHON) dv/scripts/summarize.py $(LOGS) doc/known_issues.rst
 
-check-tests:
-	@for t in $(TESTS); do $(call run_logged,$$t); done
+check-tests: $(addprefix log-,$(TESTS))
 
-check-tests-ceq:
-	@for t in $(CEQ_TESTS); do $(call run_logged,$$t); done
+check-tests-ceq: $(addprefix log-,$(CEQ_TESTS))
 
-check-coverage:
-	@$(call run_logged,coverage); $(call run_logged,coverage-ceq)
+check-coverage: log-coverage log-coverage-ceq
 
-check-formal:
-	@$(call run_logged,formal); $(call run_logged,formal-sim); $(call run_logged,mutants-proofs)
-	@$(call run_logged,formal-ceq); $(call run_logged,formal-ceq-sim)
+check-formal: log-formal log-formal-sim log-mutants-proofs log-formal-ceq log-formal-ceq-sim
 
-check-mutants:
-	@$(call run_logged,mutants-ci)
+check-mutants: log-mutants-ci
 
 # The whole sign-off set of one landing: lint and the design rule check must
-# pass outright, the rest runs in parallel groups and is summed at the end.
+# pass outright, the rest runs in parallel and is summed at the end.
 check: lint elab
 	@mkdir -p $(LOGS)
-	@rm -f $(LOGS)/*.log $(LOGS)/*.rc
-	@$(MAKE) --no-print-directory -k -j5 $(CHECK_GROUPS)
+	@rm -f $(LOGS)/*.log $(LOGS)/*.rc $(LOGS)/*.time
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(addprefix log-,$(CHECK_ORDER))
 	@$(PYTHON) dv/scripts/summarize.py $(LOGS) doc/known_issues.rst
 
 clean:

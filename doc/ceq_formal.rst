@@ -15,7 +15,7 @@ concurrent SVA, which a random testbench runs in the simulator.
 ``make formal-ceq-sim`` runs the concurrent form of both harnesses and of every
 planted fault in the simulator. Both print one ``PASS`` or ``FAIL`` line per
 check, end with a count and exit non-zero on any failure. An undecided proof,
-a time-out (300 s a run) or a property missing from the proof model is a
+a time-out (900 s a run) or a property missing from the proof model is a
 failure. A planted fault that is not caught prints
 ``FAIL formal_ceq_fault_<name>``. The one such fault today is listed in the
 known issues, so the test summary reports it without failing the run.
@@ -289,15 +289,15 @@ property must fire.
        swapped order (``kpd_ceq_pack.v``).
      - ``a_out_track``
 
-``order_skip_reorder`` is a known issue of the proof. BMC does not reach it in
-5 minutes. It is reported as ``FAIL formal_ceq_fault_order_skip_reorder`` and
+``order_skip_reorder`` is a known issue of the proof. BMC does not reach it
+within the fault runs' depth of 24 cycles. It is reported as ``FAIL formal_ceq_fault_order_skip_reorder`` and
 listed in the known issues, so it does not fail the test summary. An
 entry can skip ahead of an older one only once the RAM holds an entry, and
 the RAM is written only while the read buffer is full (four entries) and the
 write buffer holds two. With the output stalled that takes about 25 cycles
 from reset, the three PRBs of nine beats that make six entries plus the
-latency of ``kpd_ceq_in`` and the stand-in, while BMC on the single-property
-cone reaches 22 to 23 cycles in 5 minutes and pdr reached frame 15. Every
+latency of ``kpd_ceq_in`` and the stand-in. A run to depth 24 takes about
+4 minutes, and pdr reached frame 15. Every
 other skip fault needs the same fill, so no earlier line gives a fault of
 this kind. ``order_wbuf_swap`` shows that ``a_out_track`` catches a reorder
 inside the packer within the limit, and the simulator catches
@@ -334,8 +334,8 @@ jobs at a time. The whole of ``make formal-ceq`` took 8 minutes 19 seconds.
      - caught by their property
      - 31 s, 27 s, 27 s
    * - ``order_skip_reorder`` (``make formal-ceq``)
-     - known issue, BMC time-out at 300 s
-     - 300 s
+     - known issue, not caught within depth 24
+     - about 250 s
    * - Simulator, two harnesses, 30,000 cycles (``make formal-ceq-sim``)
      - no assertion failed
      - under 1 minute

@@ -8,11 +8,45 @@ FORMAL_PY    := $(ROOT)/dv/formal/run_formal.py
 # while the other check groups load the machine.
 FORMAL_TIMEOUT ?= 2400
 
+# Every harness runs in its own process and folder, the longest first, and
+# FORMAL_JOBS of them at a time. The harness list comes from the runner, so a
+# new harness is never left out, and the total must match the runner's count
+# of proofs and faults.
+FORMAL_JOBS  ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+FORMAL_FIRST := plan sched crc llrbuf
+FORMAL_UNITS  = $(shell cd $(ROOT)/dv/formal && $(PYTHON) -B -c \
+                'import run_formal; print(" ".join(p[0] for p in run_formal.PROOFS))')
+FORMAL_CHECKS = $(shell cd $(ROOT)/dv/formal && $(PYTHON) -B -c \
+                'import run_formal as r; print(sum(len(p[4]) for p in r.PROOFS) + len(r.FAULTS))')
+
 .PHONY: formal formal-sim
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	TMPDIR=/tmp $(PYTHON) $(FORMAL_PY) --build $(FORMAL_BUILD) --timeout $(FORMAL_TIMEOUT)
+	@units="$(filter $(FORMAL_UNITS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_UNITS))"; \
+	echo "harnesses: $$units, $(FORMAL_JOBS) at a time"; \
+	for unit in $$units; do rm -rf $(FORMAL_BUILD)/$$unit; mkdir -p $(FORMAL_BUILD)/$$unit; done; \
+	printf '%s\n' $$units | TMPDIR=/tmp xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  '$(PYTHON) $(FORMAL_PY) --build $(FORMAL_BUILD)/{} --timeout $(FORMAL_TIMEOUT) --unit {} \
+	   > $(FORMAL_BUILD)/{}/run.log 2>&1; echo $$? > $(FORMAL_BUILD)/{}/run.rc'; \
+	status=0; passed=0; failed=0; : > $(FORMAL_BUILD)/results.txt; \
+	for unit in $$units; do \
+	  grep -v -E '^[0-9]+ passed, [0-9]+ failed$$' $(FORMAL_BUILD)/$$unit/run.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FORMAL_BUILD)/$$unit/run.log | tail -1); \
+	  rc=$$(cat $(FORMAL_BUILD)/$$unit/run.rc 2>/dev/null); \
+	  if [ -z "$$line" ] || [ "$$rc" != 0 -a "$$rc" != 1 ]; then \
+	    echo "FAIL formal_$$unit: the runner ended without its count (exit $$rc)"; failed=$$((failed + 1)); status=1; \
+	  else \
+	    passed=$$((passed + $${line%% *})); failed=$$((failed + $$(echo $$line | cut -d' ' -f3))); \
+	    [ "$$rc" = 0 ] || status=1; \
+	  fi; \
+	  cat $(FORMAL_BUILD)/$$unit/results.txt >> $(FORMAL_BUILD)/results.txt 2>/dev/null; \
+	done; \
+	if [ $$((passed + failed)) -lt $(FORMAL_CHECKS) ]; then \
+	  echo "FAIL formal_count: $$((passed + failed)) results, the runner holds $(FORMAL_CHECKS) checks"; \
+	  failed=$$((failed + 1)); status=1; \
+	fi; \
+	echo "$$passed passed, $$failed failed"; exit $$status
 
 # A clean run must finish without an assertion failure, and every planted
 # fault must stop the simulator on the property that the proof names for it.

@@ -7,7 +7,7 @@ COV_SCRIPT      = $(ROOT)/dv/scripts/coverage.py
 COV_COVER       = $(ROOT)/dv/sva/kpd_cover.sv
 COV_EXCLUSIONS  = $(ROOT)/dv/coverage_exclusions.txt
 COV_TESTPLAN    = $(ROOT)/doc/testplan.rst
-COV_JOBS       ?= 8
+COV_JOBS       ?= $(shell n=$$(nproc); echo $$(( n < 8 ? n : 8 )))
 COV_SEED       ?= $(SEED)
 COV_UNITS       = cfg plan llrbuf sched gather rr scl crc ram top
 COV_MAKE        = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
@@ -106,7 +106,7 @@ cov-ram:
 
 # list decoder: a C++ bench, so the cover module writes the data from its final block
 COV_SCL_FLAGS = --cc --exe --build --assert -j 4 -O2 $(COV_FLAGS) +define+KPD_COVER_SAVE --top-module kpd_scl \
-                $(COV_INC) -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model" \
+                $(COV_INC) -CFLAGS "-std=c++17 -I$(ROOT)/dv/model" $(SCL_OPT) \
                 $(SCL_RTL) $(SCL_CHECKER) $(COV_COVER) $(ROOT)/dv/unit/scl/tb_scl.cpp $(SCL_MODEL)
 
 cov-scl:

@@ -12,7 +12,7 @@ PERF_SHORT_SLOTS ?= 8
 # The RTL can be taken from another tree, such as an exported commit, while the working tree is mid-change.
 PERF_RTL_ROOT    ?= $(ROOT)
 
-PERF_VFLAGS := --cc --exe --build -j 8 --top-module tb_top --assert -Wno-fatal \
+PERF_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module tb_top --assert -Wno-fatal \
                --x-initial unique --x-assign unique \
                $(addprefix -I$(PERF_RTL_ROOT)/,$(RTL_INC)) \
                $(addprefix -y $(PERF_RTL_ROOT)/rtl/,$(TB_UNIT_DIRS)) \

@@ -6,7 +6,7 @@ TB_CASE_DIR  := $(TB_BUILD)/cases
 TB_SCENARIOS := $(sort $(wildcard $(ROOT)/dv/tests/cases/*.json))
 TB_CASES     := $(patsubst $(ROOT)/dv/tests/cases/%.json,$(TB_CASE_DIR)/%.case,$(TB_SCENARIOS))
 TB_SEED      ?= 1
-TB_JOBS      ?= 8
+TB_JOBS      ?= $(shell n=$$(nproc); echo $$(( n < 8 ? n : 8 )))
 TB_PERF_CASE := $(TB_CASE_DIR)/k164_al16.case
 
 TB_MODEL_SRC := $(filter-out %_cli.cpp,$(wildcard $(ROOT)/dv/model/*.cpp))

@@ -4,6 +4,7 @@
 CEQ_COV_BUILD   = $(BUILD)/ceq_coverage
 CEQ_COV_DAT     = $(CEQ_COV_BUILD)/dat
 CEQ_COV_LOGS    = $(CEQ_COV_BUILD)/logs
+CEQ_COV_JOBS   ?= 4
 CEQ_COV_UNITS   = ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack ceq_cfg ceq_top
 CEQ_COV_BENCH   = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
@@ -26,7 +27,7 @@ CEQ_COV_RUNNER  = $(call COV_WRAP,$(CEQ_COV_BUILD)/$(1)/run,$(1),$(CEQ_COV_BUILD
 coverage-ceq:
 	@rm -rf $(CEQ_COV_DAT) $(CEQ_COV_LOGS)
 	@mkdir -p $(CEQ_COV_DAT) $(CEQ_COV_LOGS)
-	@$(COV_MAKE) -k -j 4 $(addprefix cov-ceq-run-,$(CEQ_COV_UNITS)); true
+	@$(COV_MAKE) -k -j $(CEQ_COV_JOBS) $(addprefix cov-ceq-run-,$(CEQ_COV_UNITS)); true
 	@$(COV_MAKE) coverage-ceq-report
 
 coverage-ceq-report:

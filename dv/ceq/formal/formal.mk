@@ -2,7 +2,9 @@
 # the same properties as concurrent assertions in the simulator
 CEQ_FORMAL_BUILD := $(ROOT)/build/ceq_formal
 CEQ_FORMAL_PY    := $(ROOT)/dv/ceq/formal/run_ceq_formal.py
-CEQ_FORMAL_TIMEOUT ?= 300
+# The bounded runs need under 2 minutes alone, but a loaded machine can
+# stretch them past 5, so the wall-clock limit leaves room.
+CEQ_FORMAL_TIMEOUT ?= 900
 CEQ_FORMAL_JOBS    ?= 2
 
 .PHONY: formal-ceq formal-ceq-sim

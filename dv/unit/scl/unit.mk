@@ -10,6 +10,10 @@ SCL_MODEL     := $(ROOT)/dv/model/kpd_model_fields.cpp $(ROOT)/dv/model/kpd_mode
                  $(ROOT)/dv/model/kpd_model_plan.cpp $(ROOT)/dv/model/kpd_model_fsscl.cpp
 SCL_VERILATOR ?= verilator
 
+# The benches run for a second or two, so only the per-cycle code is optimized.
+# The rest of the generated C++ is most of the build and runs once.
+SCL_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 .PHONY: test-scl
 
 $(SCL_BUILD)/encoded.txt: $(ROOT)/dv/unit/scl/gen_encoded.py
@@ -20,7 +24,7 @@ $(SCL_BUILD)/obj/Vkpd_scl: $(SCL_RTL) $(SCL_CHECKER) $(SCL_MODEL) $(ROOT)/dv/uni
 	@mkdir -p $(SCL_BUILD)
 	$(SCL_VERILATOR) --cc --exe --build --assert -j 4 -O2 --top-module kpd_scl \
 	  -I$(ROOT)/rtl/common -I$(ROOT)/rtl/tables -Mdir $(SCL_BUILD)/obj \
-	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model" \
+	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model" $(SCL_OPT) \
 	  $(SCL_RTL) $(SCL_CHECKER) $(ROOT)/dv/unit/scl/tb_scl.cpp $(SCL_MODEL) \
 	  > $(SCL_BUILD)/build.log 2>&1 || (cat $(SCL_BUILD)/build.log; exit 1)
 
@@ -29,7 +33,7 @@ $(SCL_BUILD)/obj2/Vkpd_scl: $(SCL_RTL) $(SCL_CHECKER) $(SCL_MODEL) $(ROOT)/dv/un
 	@mkdir -p $(SCL_BUILD)
 	$(SCL_VERILATOR) --cc --exe --build --assert -j 4 -O2 --top-module kpd_scl -GDECODERS=2 \
 	  -I$(ROOT)/rtl/common -I$(ROOT)/rtl/tables -Mdir $(SCL_BUILD)/obj2 \
-	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model" \
+	  -CFLAGS "-std=c++17 -I$(ROOT)/dv/model" $(SCL_OPT) \
 	  $(SCL_RTL) $(SCL_CHECKER) $(ROOT)/dv/unit/scl/tb_scl.cpp $(SCL_MODEL) \
 	  > $(SCL_BUILD)/build2.log 2>&1 || (cat $(SCL_BUILD)/build2.log; exit 1)
 

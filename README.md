@@ -69,8 +69,9 @@ make check
 installs py3gpp and NumPy first. It runs `make lint` (Verilator with `-Wall`
 and slang on the RTL) and `make elab` (the synthesis tool's design rules: no
 latch, combinational loop, undriven or multiply driven net), which must pass
-outright, both for the engine and for `kpd_ceq`, and then five groups in
-parallel:
+outright, both for the engine and for `kpd_ceq`, and then the targets of
+five groups, `CHECK_JOBS` at a time (from the number of cores), longest
+first:
 
 - `make test`: the table check against py3gpp, every unit test, the
   top-level tests under Verilator and under the simulator, 60 seeds of the
