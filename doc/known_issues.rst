@@ -33,7 +33,7 @@ reported but does not fail the run.
      - The netlist test (``make gls``) sees the synthesized block at its ports only. It runs without the bound checker, the internal channel checks and the timing checks of the top-level testbench, matches results within a drain in any order, and takes 15 of the 29 cases (the others reset the block mid-run or read registers that only the running model predicts). Unknown values are checked only by ``make gls-reset``, which runs no traffic. It does not block the release, because each routed unit is proved equal to its RTL (``make equiv``), and the RTL runs every check.
    * - formal_ceq_fault_order_skip_reorder
      - test
-     - The planted fault that lets an output entry of ``kpd_ceq_pack`` skip ahead of an older one in the RAM is not caught by the order proof of ``make formal-ceq``. The RAM is first written about 25 cycles after reset, and bounded model checking reaches 22 to 23 cycles in its 5 minutes (``ceq_formal.rst``). The simulator form of the same property catches it (``make formal-ceq-sim``), and every top-level test and seed compares the output order with the model.
+     - The planted fault that lets an output entry of ``kpd_ceq_pack`` skip ahead of an older one in the RAM is not caught by the order proof of ``make formal-ceq``. The RAM is first written about 25 cycles after reset, and the fault runs stop at a depth of 24 cycles, which a run reaches in about 4 minutes (``ceq_formal.rst``). The simulator form of the same property catches it (``make formal-ceq-sim``), and every top-level test and seed compares the output order with the model.
    * - ceq-proof-depth
      - weakness
      - Of the channel estimator's properties, six are proved unbounded on the reduced model (8 credits, two cells, PRBs 0 to 7). The rest, among them the FIFO bound, credit conservation, token order within a PRB and whole-PRB release, are bounded at depths 14 and 15, about one to three PRBs after reset (``make formal-ceq``, ``ceq_formal.rst``). Longer traffic is checked by the same properties as assertions in the simulator and by the top-level tests.
@@ -43,3 +43,21 @@ reported but does not fail the run.
    * - ram_drain_with_input_single_prb
      - test
      - The same with runs of one PRB: 153 beats in 186 cycles (``make test-ceq_pack``), for the same reason.
+   * - ceq-synthesis-margin
+     - weakness
+     - ``make synth-ceq`` meets 450 MHz with no negative slack, but its estimate with wires and port buffers has stayed between 0 and 3 ps over the last runs, set by the APB read data from ``kpd_ceq_cfg`` to ``s_apb_prdata`` with its 666 ps output budget. Synthesis turns spare time into area, so the netlist slack (19.6 to 66.3 ps in the last runs) also moves from run to run. It does not block the release, because every routed unit has at least 159.6 ps of setup slack at WC (``make pnr-ceq``), ``kpd_ceq_cfg`` 347.0 ps with the same port budget, but a change anywhere in the block must be followed by ``make synth-ceq``.
+   * - ceq-regression-saturation
+     - weakness
+     - In the 500 random seeds of ``make regress-ceq-cov`` about three quarters of the LLRs checked are at ±31, and in 185 seeds at least 95 % are, as the generator draws its SNR, amplitude and LLR_SCALE. A saturated LLR still checks the sign and the saturation count, but not the arithmetic below it. It does not block the release, because the directed scenarios, the unit benches and the chain test run at moderate scales and compare every LLR with the model.
+   * - ceq-regression-gaps
+     - weakness
+     - The random seeds never hit the cover points ``ceq_marker_no_prb`` and ``ceq_reset_mid_run``, draw beat gaps of at most three cycles and use DMRS reference point 1 only on CORESET 0. Directed scenarios cover each of these (``make coverage-ceq``).
+   * - ceq-enable-during-hold
+     - weakness
+     - Found by reading, not by a test. When CTRL.ENABLE is written while a run's first beat is held at the input for its cell's noise update, the RTL decides whether to drop the run when the beat leaves the hold, and the model when the beat was taken, so the two can disagree about that one run. No test writes CTRL.ENABLE during such a hold. Software changes CTRL.ENABLE only while the stream is idle, as the interface describes.
+   * - ceq-copy-at-once-timing
+     - weakness
+     - Found by reading, not by a test. The model applies the copy that a COMMIT makes for a cell without a previous run at its next APB access or run start, and the RTL in the cycle after the COMMIT write. If the ``tlast`` beat of a dropped run falls between the two, the model and the RTL could use different ``alpha`` values for that update. No test has produced the case.
+   * - ceq-in-bench-copy-rule
+     - weakness
+     - The unit bench of ``kpd_ceq_in`` predicts the copy of a COMMIT with the rule from before a held first beat counted as a run, and does not check the ``close_alpha`` output. It passes because it never writes COMMIT during such a hold. The two top-level scenarios ``commit_after_first_beat_antennas`` and ``commit_alpha_close_in_flight`` check both (``make test-ceq-top``).
