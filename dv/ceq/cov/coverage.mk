@@ -91,11 +91,20 @@ CEQ_RCOV_CASES  = $(CEQ_RCOV_BUILD)/cases
 CEQ_RCOV_DAT    = $(CEQ_RCOV_BUILD)/dat
 CEQ_RCOV_LOGS   = $(CEQ_RCOV_BUILD)/logs
 
+# The stimulus and expected output depend only on the generator and the model,
+# and take most of the time. RCOV_REUSE=1 keeps those of the last run and
+# runs the seeds again on the current RTL.
 regress-ceq-cov:
+ifeq ($(RCOV_REUSE),1)
+	@test -f $(CEQ_RCOV_BUILD)/settings.txt || { echo "FAIL regress-ceq-cov: no earlier cases to reuse"; exit 1; }
+	@rm -rf $(CEQ_RCOV_DAT) $(CEQ_RCOV_LOGS) $(CEQ_RCOV_BUILD)/runs
+	@mkdir -p $(CEQ_RCOV_DAT) $(CEQ_RCOV_LOGS)
+else
 	@rm -rf $(CEQ_RCOV_BUILD)
 	@mkdir -p $(CEQ_RCOV_CASES) $(CEQ_RCOV_DAT) $(CEQ_RCOV_LOGS)
 	@$(CEQ_PY) $(CEQ_SCRIPTS)/gen_ceq_case.py -j $(CEQ_JOBS) -o $(CEQ_RCOV_CASES) \
 	  --settings $(CEQ_RCOV_BUILD)/settings.txt $(addprefix --seed ,$(CEQ_SEEDS))
+endif
 	@cat $(CEQ_RCOV_BUILD)/settings.txt
 	@$(MAKE) --no-print-directory $(CEQ_TB_BUILD)/cov_obj/Vtb_ceq_top || { echo "FAIL regress-ceq-cov"; exit 1; }
 	@start=$$(date +%s); \
