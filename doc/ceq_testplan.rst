@@ -55,7 +55,7 @@ Input and framing
      - ``ceq_dmrs/*`` (against py3gpp ``nrPRBS``), top ``coreset0_ref``, ``nid_extremes``
      -
    * - COMMIT at once, at the slot boundary, in the cycle of a first beat and either side of it
-     - ``ceq_in/*``, ``ceq_cfg/*``, top ``commit_at_once``, ``commit_align``, ``commit_after_tlast``, ``c5_commit_slot``
+     - ``ceq_in/*``, ``ceq_cfg/*``, top ``commit_at_once``, ``commit_align``, ``commit_after_tlast``, ``c5_commit_slot``, ``commit_after_first_beat_antennas``
      - ``ceq_commit_take``, ``ceq_commit_take_open``
 
 Estimation and equalization
@@ -75,7 +75,7 @@ Estimation and equalization
      - ``ceq_eq/*``, top ``antennas``
      - ``ceq_antennas_1``, ``ceq_antennas_2``, ``ceq_antennas_4``
    * - Noise tracker, floor, scale division, update wait
-     - ``ceq_noise/*``, top ``noise_tracker``, ``err_noise_floor``, ``first_beat_wait``
+     - ``ceq_noise/*``, top ``noise_tracker``, ``err_noise_floor``, ``first_beat_wait``, ``commit_alpha_close_in_flight``
      - ``ceq_noise_floor``, ``ceq_update_wait``
    * - Saturation and its counter
      - ``ceq_eq/*``, top ``err_saturation``
@@ -178,13 +178,13 @@ two cycles after the first beat of a run in a new slot. That draw comes from
 a random stream of its own, so the earlier steps of every seed are the same
 as before it was added.
 
-Over seeds 1 to 500, ``make regress-ceq-cov SEEDS=500`` passed 499 seeds.
-Seed 103 fails. After a COMMIT that completes one cycle after the first beat
-of a cell's first run and a later change of the cell's antenna count, the
-LLRs and NOISE_EST of the next slot differ from the model. The same run
-measured 98.7 % of the lines (298 of 302), 99.0 % of the branches (410 of
-414) and 25 of the 27 cover points. The random seeds never hit
-``ceq_marker_no_prb`` and ``ceq_reset_mid_run``. ``make coverage-ceq``
-reported 98.7 % and 99.0 % for the directed scenarios and unit benches. With
-three jobs on a shared machine, the target took 67 minutes, of which
-generating the stimulus took 63 and simulating and checking the seeds 3.5.
+On the release RTL, ``make regress-ceq-cov SEEDS=500`` passed all 500 seeds.
+It measured 98.7 % of the lines (302 of 306), 99.0 % of the branches (412 of
+416) and 25 of the 27 cover points, so the target itself ends with a failure.
+The random seeds never hit ``ceq_marker_no_prb`` and ``ceq_reset_mid_run``,
+which directed scenarios cover (``make coverage-ceq``). Generating the
+stimulus and the model's output took about an hour on a shared machine, and
+simulating and checking the seeds 325 s on six jobs. An earlier run of the
+same seeds found seed 103 failing. Its reduced form became the scenario
+``commit_after_first_beat_antennas`` and, with a second fault it showed,
+``commit_alpha_close_in_flight``.
