@@ -107,6 +107,10 @@ The release checks run outside CI:
 | `make regress SEEDS=N` | runs N seeds of the constrained-random regression (`SEED0` sets the first) |
 | `make regress-coverage SEEDS=N` | the same with line, branch and cover-point coverage |
 | `make bler` | the BLER comparison with the model and two floating-point list-8 references (installs Sionna in a venv under `build/`, about 6 GB) |
+| `make pnr-ceq`, `make equiv-ceq` | the same layout and equivalence for the units of `kpd_ceq` |
+| `make gls-ceq`, `make gls-ceq-sim`, `make gls-ceq-reset` | a top-level case of `kpd_ceq` on its synthesized netlist in two and four states, and its reset from unknown values |
+| `make regress-ceq-cov SEEDS=N` | N random seeds of `kpd_ceq` with coverage (`RCOV_REUSE=1` runs the last seeds again on changed RTL) |
+| `make ceq-accuracy` | the fixed-point chain of `kpd_ceq` and the engine's decoder model against a floating-point estimator and list-8 decoder, at 1 % BLER |
 
 The commands of the synthesis, layout, simulation and equivalence tools are
 in `tools/` (see `tools/README.rst`).
@@ -127,7 +131,7 @@ customer's target is in the third column.
 | The same gap to the project's own floating-point list-8 decoder | 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | 99.7 % (1,023 of 1,026), 99.8 % (1,057 of 1,059) | 90 % | `coverage` |
 | Constrained-random regression, seeds 1 to 500 | 500 passed, 0 failed | every seed passes | `regress` |
-| `make check`, the set that CI runs | 857 passed, 0 failed, in 30 minutes on a loaded 8-core machine | every check passes | `check` |
+| `make check`, the set that CI runs, engine and `kpd_ceq` together | 1,339 passed, 0 failed (the known failures of `doc/known_issues.rst` apart), in 31 minutes on an 8-core machine shared with other runs | every check passes | `check` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +16.2 ps; +5 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 70.5 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`) | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size) | every unit | `equiv` |
@@ -175,9 +179,12 @@ combining, scales by a tracked noise variance and sends six-bit QPSK LLRs on
 the engine's LLR stream, so its output connects straight to `kpd_top`. It
 has its own top level (`kpd_ceq_top`), file list (`rtl/kpd_ceq.f`),
 registers and register header (`sw/kpd_ceq_regs.h`), and can be used
-without the engine. Its VERSION register reads `0x00010000` (0.1): the block
-is built and checked at its own top level, and its release checks (layout,
-equivalence, gate level and the accuracy run) are not done yet.
+without the engine. This is release 1.0 of the block (its VERSION register
+reads `0x01000000`). It has been through the engine's release checks:
+synthesis, layout and equivalence of every unit, gate-level simulation, the
+accuracy run against a floating-point receiver and a 500-seed regression.
+`doc/known_issues.rst` lists what is left, among them a synthesis estimate
+of the whole block with almost no margin.
 
 ```
  RE stream ─► kpd_ceq_in ──────► kpd_ceq_est ──► kpd_ceq_eq ──► kpd_ceq_pack ─► LLR stream (engine's format)
@@ -219,7 +226,8 @@ Features:
   passed on, behind an output FIFO in the RAM wrapper with credit-based flow
   control.
 
-Measured results (each figure names the make target that measured it):
+Measured results on the release RTL (each figure names the make target that
+measured it):
 
 | Figure | Result | Target | Target of `make` |
 |---|---|---|---|
@@ -227,10 +235,34 @@ Measured results (each figure names the make target that measured it):
 | Run end to last LLR beat | at most 41 cycles | 64 | `perf-ceq-latency` |
 | Four mu = 3 cells, 3-symbol CORESETs of 270 PRBs, four antennas, symbol by symbol: last input beat to last LLR of the symbol | at most 40 cycles, `tready` never low | 64 | `perf-ceq-load` |
 | Chain into `kpd_top`: DCIs found by the engine, two cells with two and four antennas, multipath and noise | 38 of 38, none unexpected | every DCI | `test-ceq-chain` |
-| Top-level scenarios (every setting, error row, COMMIT case and reset of the test plan), each LLR compared with the model | 36 passed, 0 failed, under Verilator and the simulator | every scenario passes | `test-ceq-top`, `test-ceq-top-sim` |
+| Top-level scenarios (every setting, error row, COMMIT case and reset of the test plan), each LLR compared with the model | 38 passed, 0 failed, under Verilator and the simulator | every scenario passes | `test-ceq-top`, `test-ceq-top-sim` |
 | Constrained-random seeds 1 to 20 | 20 passed, 0 failed | every seed passes | `regress-ceq-ci` |
-| Line and branch coverage of `rtl/ceq` | 98.7 % (298 of 302), 99.0 % (410 of 414), every cover point but `ceq_marker_no_prb`, whose scenario was added after the run | 90 % | `coverage-ceq` |
-| Mutants of the block (30 rows) | 25 killed; 5 survivors that look equivalent, listed in `doc/known_issues.rst` | every row killed or proved equivalent | `mutants-ci` |
+| Constrained-random seeds 1 to 500, with coverage | 500 passed, 0 failed; 98.7 % of lines, 99.0 % of branches, 25 of 27 cover points (the other two by directed scenarios) | every seed passes | `regress-ceq-cov SEEDS=500` |
+| Line and branch coverage of `rtl/ceq` | 98.7 % (302 of 306), 99.3 % (413 of 416), all 27 cover points | 90 % | `coverage-ceq` |
+| Mutants of the block (30 rows) | 25 killed; the other 5 proved equivalent by induction (`doc/mutants.rst`), none waived | every row killed or proved equivalent | `mutants-ci`, `mutants-proofs` |
 | Proofs of credits, output order and whole-PRB release (reduced model) | 6 properties unbounded, the rest bounded at depth 14 and 15; 5 of 6 planted faults caught | see `doc/ceq_formal.rst` | `formal-ceq` |
-| Worst setup slack at 450 MHz, slow corner, after synthesis of `kpd_ceq_top` (netlist; estimate with wires and clock tree) | +0.6 ps; +1 ps | no negative slack | `synth-ceq` |
+| Worst setup slack at 450 MHz, slow corner, after synthesis of `kpd_ceq_top` (netlist; estimate with wires and clock tree), clock not relaxed | +65.3 ps; +2 ps | no negative slack | `synth-ceq` |
+| Units routed with no unrouted net, no DRC violation, no negative setup or hold slack at WC and BC, and both port delays on every port | 7 of 7 (worst: 159.6 ps setup at WC in `kpd_ceq_eq`, 19.1 ps hold at BC in `kpd_ceq_in`); `kpd_ceq_in` and `kpd_ceq_est` at two antennas | every unit | `pnr-ceq` |
+| Routed unit netlists proved equal to their RTL | 7 of 7 | every unit | `equiv-ceq` |
+| `backpressure_random` (four cells, 1/2/4 antennas, both granularities, every W) on the synthesized block, each LLR compared with the model | passes in two states and in four states from unknown values | passes | `gls-ceq`, `gls-ceq-sim` |
+| Control outputs and register reset values after reset from unknown values (`s_apb_pready`, `s_apb_pslverr`, `s_apb_prdata`, `s_axis_re_tready`, `m_axis_llr_tvalid`, `m_axis_llr_tlast`, `irq`) | known in all 1,477 cycles watched, 80 reads correct | known | `gls-ceq-reset` |
 | Gap at 1 % BLER of the fixed-point chain to the floating-point estimator and list-8 decoder (K = 76, E = 432; 1, 2 and 4 antennas; AWGN and three taps; both precoder granularities) | at most 0.097 dB over the 12 configurations (`doc/ceq_accuracy.rst`) | 0.25 dB | `ceq-accuracy` |
+| Loss of the fixed-point chain to a receiver with the true channel and noise variance, same set-up | 1.3 to 3.4 dB (no target; the estimate is noise-limited at these Es/N0) | none | `ceq-accuracy` |
+| LLR_SCALE reset value | 0x0800, the value of least mean Es/N0 at 1 % BLER in the sweep (flat within 0.03 dB from 0x05A8 to 0x1000) | chosen by the run | `ceq-accuracy` |
+
+`kpd_ceq_in` (41,603 cells whole) and `kpd_ceq_est` (77,368) are laid out
+with two of the four antennas, and `kpd_ceq_eq` (54,970) whole, because its
+combiner names antennas 2 and 3 and has no smaller size that keeps its
+structure. `syn/README.rst` gives the layouts, the full-size runs of the two
+reduced units and the equivalence results.
+
+Not run on the release RTL of the block:
+
+- The accuracy run (`make ceq-accuracy`, about 50 minutes) uses the
+  bit-exact model, not the RTL, and was not repeated after the last RTL
+  fixes, which made the RTL match the model. Its model check ran with the
+  earlier LLR_SCALE reset value of 0x0400.
+- The full-size layouts of `kpd_ceq_in` and `kpd_ceq_est` were made before
+  the last change to `kpd_ceq_in`.
+- `make gls-ceq` runs one case. All 36 directed scenarios passed on an
+  earlier netlist of the block by hand, and were not run again.
