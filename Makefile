@@ -6,6 +6,8 @@ RTL_F   := rtl/kpd.f
 RTL_INC := rtl/common rtl/tables
 CEQ_RTL_F   := rtl/kpd_ceq.f
 CEQ_RTL_INC := rtl/ceq rtl/common
+LDPC_RTL_F   := rtl/kpd_ldpc.f
+LDPC_RTL_INC := rtl/ldpc rtl/ldpc/tables rtl/common
 SEED    ?= 1
 
 include tools/tools.mk
@@ -27,11 +29,14 @@ include dv/scripts/mutants.mk
 # kpd_ceq top-level, chain, performance and proof fragments
 -include $(sort $(wildcard dv/ceq/*/*.mk))
 
+# kpd_ldpc model, top-level, performance and proof fragments
+-include $(sort $(wildcard dv/ldpc/*/*.mk))
+
 # gate-level and equivalence release checks, outside make check
 include tools/gls.mk tools/equiv.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
-TESTS      := test-tables $(addprefix test-,$(filter-out ceq_%,$(UNIT_TESTS))) test-top test-top-sim \
+TESTS      := test-tables $(addprefix test-,$(filter-out ceq_% ldpc_%,$(UNIT_TESTS))) test-top test-top-sim \
               regress-ci perf-decoder perf-occasion perf-plan perf-occupancy
 CEQ_TESTS  := $(addprefix test-,$(filter ceq_%,$(UNIT_TESTS))) test-ceq-model test-ceq-top \
               test-ceq-top-sim regress-ceq-ci test-ceq-chain perf-ceq-throughput perf-ceq-latency \
