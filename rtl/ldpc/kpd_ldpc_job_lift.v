@@ -28,64 +28,7 @@ module kpd_ldpc_job_lift (
   localparam [2:0] KB_8 = 3'd3;
 
   // {iLS, Z} of TS 38.212 table 5.3.2-1, ascending in Z
-  function automatic [ENTRY_W-1:0] lift_entry;
-    input integer index;
-    begin
-      case (index)
-        0: lift_entry = {3'd0, 9'd2};
-        1: lift_entry = {3'd1, 9'd3};
-        2: lift_entry = {3'd0, 9'd4};
-        3: lift_entry = {3'd2, 9'd5};
-        4: lift_entry = {3'd1, 9'd6};
-        5: lift_entry = {3'd3, 9'd7};
-        6: lift_entry = {3'd0, 9'd8};
-        7: lift_entry = {3'd4, 9'd9};
-        8: lift_entry = {3'd2, 9'd10};
-        9: lift_entry = {3'd5, 9'd11};
-        10: lift_entry = {3'd1, 9'd12};
-        11: lift_entry = {3'd6, 9'd13};
-        12: lift_entry = {3'd3, 9'd14};
-        13: lift_entry = {3'd7, 9'd15};
-        14: lift_entry = {3'd0, 9'd16};
-        15: lift_entry = {3'd4, 9'd18};
-        16: lift_entry = {3'd2, 9'd20};
-        17: lift_entry = {3'd5, 9'd22};
-        18: lift_entry = {3'd1, 9'd24};
-        19: lift_entry = {3'd6, 9'd26};
-        20: lift_entry = {3'd3, 9'd28};
-        21: lift_entry = {3'd7, 9'd30};
-        22: lift_entry = {3'd0, 9'd32};
-        23: lift_entry = {3'd4, 9'd36};
-        24: lift_entry = {3'd2, 9'd40};
-        25: lift_entry = {3'd5, 9'd44};
-        26: lift_entry = {3'd1, 9'd48};
-        27: lift_entry = {3'd6, 9'd52};
-        28: lift_entry = {3'd3, 9'd56};
-        29: lift_entry = {3'd7, 9'd60};
-        30: lift_entry = {3'd0, 9'd64};
-        31: lift_entry = {3'd4, 9'd72};
-        32: lift_entry = {3'd2, 9'd80};
-        33: lift_entry = {3'd5, 9'd88};
-        34: lift_entry = {3'd1, 9'd96};
-        35: lift_entry = {3'd6, 9'd104};
-        36: lift_entry = {3'd3, 9'd112};
-        37: lift_entry = {3'd7, 9'd120};
-        38: lift_entry = {3'd0, 9'd128};
-        39: lift_entry = {3'd4, 9'd144};
-        40: lift_entry = {3'd2, 9'd160};
-        41: lift_entry = {3'd5, 9'd176};
-        42: lift_entry = {3'd1, 9'd192};
-        43: lift_entry = {3'd6, 9'd208};
-        44: lift_entry = {3'd3, 9'd224};
-        45: lift_entry = {3'd7, 9'd240};
-        46: lift_entry = {3'd0, 9'd256};
-        47: lift_entry = {3'd4, 9'd288};
-        48: lift_entry = {3'd2, 9'd320};
-        49: lift_entry = {3'd5, 9'd352};
-        default: lift_entry = {3'd1, 9'd384};
-      endcase
-    end
-  endfunction
+`include "kpd_ldpc_lift_table.vh"
 
   reg     [        SIZES-1:0] fits_reg;
   wire    [        SIZES-1:0] fits;
