@@ -13,6 +13,10 @@ SYNTH_ELAB    = $(SYNTH) lint --top kpd_top --rules chip --no-latches --no-async
 SYNTH_ELAB_CEQ = $(SYNTH) lint --top kpd_ceq_top --rules chip --no-latches --no-async --portable \
                  $(addprefix -I ,$(CEQ_RTL_INC)) -f $(CEQ_RTL_F)
 
+# the same check of the LDPC decoder
+SYNTH_ELAB_LDPC = $(SYNTH) lint --top kpd_ldpc_top --rules chip --no-latches --no-async --portable \
+                  $(addprefix -I ,$(LDPC_RTL_INC)) -f $(LDPC_RTL_F)
+
 # the simulator's own run of a testbench: include folders, files, top, seed
 SIM_TB        = $(SIM) sim $(addprefix +incdir+,$(1)) --timescale 1ns/1ps $(2) --top $(3) --seed $(4)
 
