@@ -42,11 +42,11 @@ CEQ_TESTS  := $(addprefix test-,$(filter ceq_%,$(UNIT_TESTS))) test-ceq-model te
               test-ceq-top-sim regress-ceq-ci test-ceq-chain perf-ceq-throughput perf-ceq-latency \
               perf-ceq-load
 
-.PHONY: all lint lint-verilator lint-slang lint-ceq test elab tables test-tables clean
+.PHONY: all lint lint-verilator lint-slang lint-ceq lint-ldpc test elab tables test-tables clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-ceq
+lint: lint-verilator lint-slang lint-ceq lint-ldpc
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(addprefix -I,$(RTL_INC)) --top-module kpd_top -f $(RTL_F)
@@ -58,9 +58,14 @@ lint-ceq:
 	$(VERILATOR) --lint-only -Wall $(addprefix -I,$(CEQ_RTL_INC)) --top-module kpd_ceq_top -f $(CEQ_RTL_F)
 	$(SLANG) $(addprefix -I,$(CEQ_RTL_INC)) --top kpd_ceq_top -f $(CEQ_RTL_F)
 
+lint-ldpc:
+	$(VERILATOR) --lint-only -Wall $(addprefix -I,$(LDPC_RTL_INC)) --top-module kpd_ldpc_top -f $(LDPC_RTL_F)
+	$(SLANG) $(addprefix -I,$(LDPC_RTL_INC)) --top kpd_ldpc_top -f $(LDPC_RTL_F)
+
 elab:
 	$(SYNTH_ELAB)
 	$(SYNTH_ELAB_CEQ)
+	$(SYNTH_ELAB_LDPC)
 
 tables:
 	$(PYTHON) rtl/tables/gen_tables.py rtl/tables

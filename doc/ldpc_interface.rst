@@ -298,14 +298,14 @@ WRITE_BACK is set, and the descriptor's STORED_LEN when it is clear.
 
 Software can therefore push a retransmission before the previous status has
 come back. For example, a TB of TBS 53,288 with BG1, G = 104,544, 64QAM and
-two layers has C = 7, Zc = 352, F = 104, Ncb' = 23,128, W = 723,
-E = 14,928 and 14,940 (E_max = 14,940) and a stride of 23,040 bytes. Sent as
-rv 0 with WRITE_BACK, k0' = 0 and Lc = min(723, ⌈14,940/32⌉) = 467. Its rv 2
-retransmission, pushed at once with COMBINE, WRITE_BACK and STORED_LEN =
-467, has k0 = 11,616 and k0' = 11,512, so Lc = min(723, max(467, 830)) =
-723, and every one of the 46 rows is decoded. Had the rv 2 job been pushed
-with WRITE_BACK clear, its status would return 467, and an rv 3 job after
-it would combine words 0 to 466 only.
+two layers has C = 7, Zc = 352, F = 104, Ncb' = 23,128, W = 723, E = 14,928
+and 14,940 (E_max = 14,940) and a stride of ⌈723/16⌉·512 = 23,552 bytes.
+Sent as rv 0 with WRITE_BACK, k0' = 0 and Lc = min(723, ⌈14,940/32⌉) = 467.
+Its rv 2 retransmission, pushed at once with COMBINE, WRITE_BACK and
+STORED_LEN = 467, has k0 = 11,616 and k0' = 11,512, so Lc = min(723,
+max(467, 827)) = 723, and every one of the 46 rows is decoded. Had the rv 2
+job been pushed with WRITE_BACK clear, its status would return 467, and an
+rv 3 job after it would combine words 0 to 466 only.
 
 Memory
 ------
