@@ -45,6 +45,14 @@ left out::
    python3 dv/scripts/mutants.py draw --count 30 --seed 20261222 --block ceq
 
 Each of them runs against its unit's own test (``test-ceq_in`` and so on).
+
+The LDPC decoder's 30 rows, M62 to M91, come from the six units of
+``rtl/ldpc`` in the same way (``kpd_ldpc_job_derive.v`` belongs to
+``ldpc_job``). Generated tables and the top level are left out::
+
+   python3 dv/scripts/mutants.py draw --count 30 --seed 20261221 --block ldpc
+
+Each runs against its unit's own test (``test-ldpc_job`` and so on).
 The waiver limit of two rows holds for each block on its own.
 
 Operators
@@ -868,3 +876,303 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - test-ceq_pack
      - 20261222
      - killed by test-ceq_pack (assertion a_read_buffer_room)
+   * - M62
+     - ``rtl/ldpc/kpd_ldpc_cfg.v``
+     - 192
+     - ldpc_cfg
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - test-ldpc_cfg
+     - 20261221
+     - not yet run
+   * - M63
+     - ``rtl/ldpc/kpd_ldpc_cfg.v``
+     - 381
+     - ldpc_cfg
+     - data
+     - ``assign s_apb_prdata  = (ack_reg && read_reg) ? rdata_reg : 32'd0;``
+     - ``assign s_apb_prdata  = (ack_reg && read_reg) ? 32'd0 : rdata_reg;``
+     - test-ldpc_cfg
+     - 20261221
+     - not yet run
+   * - M64
+     - ``rtl/ldpc/kpd_ldpc_cfg_fifo.v``
+     - 36
+     - ldpc_cfg
+     - control
+     - ``assign level_after_pop = level_reg - {{(LEVEL_W - 1) {1'b0}}, do_pop};``
+     - ``assign level_after_pop = level_reg - {{(LEVEL_W - 1) {1'b1}}, do_pop};``
+     - test-ldpc_cfg
+     - 20261221
+     - not yet run
+   * - M65
+     - ``rtl/ldpc/kpd_ldpc_job.v``
+     - 224
+     - ldpc_job
+     - data
+     - ``job_words_reg <= {JOB_WORDS_W{1'b0}};``
+     - ``job_words_reg <= {JOB_WORDS_W{1'b1}};``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M66
+     - ``rtl/ldpc/kpd_ldpc_job.v``
+     - 255
+     - ldpc_job
+     - data
+     - ``assign queue_hits[entry] = queue_valid[entry] && queue_tags[entry*TAG_W+:TAG_W] == pkt_tag;``
+     - ``assign queue_hits[entry] = queue_valid[entry] && queue_tags[entry*TAG_W+:TAG_W] != pkt_tag;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M67
+     - ``rtl/ldpc/kpd_ldpc_job.v``
+     - 259
+     - ldpc_job
+     - data
+     - ``assign own_tag   = pkt_tag == d_tag;``
+     - ``assign own_tag   = pkt_tag != d_tag;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M68
+     - ``rtl/ldpc/kpd_ldpc_job.v``
+     - 313
+     - ldpc_job
+     - control
+     - ``rx_index_reg <= rx_index_reg + 1'b1;``
+     - ``rx_index_reg <= rx_index_reg - 1'b1;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M69
+     - ``rtl/ldpc/kpd_ldpc_job.v``
+     - 342
+     - ldpc_job
+     - data
+     - ``job_seq_reg <= {SEQ_W{1'b0}};``
+     - ``job_seq_reg <= {SEQ_W{1'b1}};``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M70
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 348
+     - ldpc_job
+     - control
+     - ``div_start    = 1'b1;``
+     - ``div_start    = 1'b0;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M71
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 363
+     - ldpc_job
+     - control
+     - ``div_start = 1'b0;``
+     - ``div_start = 1'b1;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M72
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 440
+     - ldpc_job
+     - control
+     - ``if (d_combine && d_stored_len > w_reg) begin``
+     - ``if (d_combine && d_stored_len >= w_reg) begin``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M73
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 452
+     - ldpc_job
+     - control
+     - ``ST_STARTS: if (stream_reg == 3'd7) state_next = ST_DONE;``
+     - ``ST_STARTS: if (stream_reg != 3'd7) state_next = ST_DONE;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M74
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 497
+     - ldpc_job
+     - data
+     - ``else if (b_reg > 21'd640) kb_code_reg <= KB_10;``
+     - ``else if (b_reg >= 21'd640) kb_code_reg <= KB_10;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M75
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 499
+     - ldpc_job
+     - data
+     - ``else if (b_reg > 21'd192) kb_code_reg <= KB_8;``
+     - ``else if (b_reg >= 21'd192) kb_code_reg <= KB_8;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M76
+     - ``rtl/ldpc/kpd_ldpc_job_derive.v``
+     - 559
+     - ldpc_job
+     - data
+     - ``if (state_reg == ST_Q_WAIT && div_done) q_reg <= div_quotient;``
+     - ``if (state_reg != ST_Q_WAIT && div_done) q_reg <= div_quotient;``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M77
+     - ``rtl/ldpc/kpd_ldpc_job_div.v``
+     - 46
+     - ldpc_job
+     - data
+     - ``assign diff2   = {1'b0, partial} - {2'b00, d2_reg};``
+     - ``assign diff2   = {1'b0, partial} + {2'b00, d2_reg};``
+     - test-ldpc_job
+     - 20261221
+     - not yet run
+   * - M78
+     - ``rtl/ldpc/kpd_ldpc_rx.v``
+     - 640
+     - ldpc_rx
+     - data
+     - ``offer_core_reg <= !core_free[0];``
+     - ``offer_core_reg <= core_free[0];``
+     - test-ldpc_rx
+     - 20261221
+     - not yet run
+   * - M79
+     - ``rtl/ldpc/kpd_ldpc_rx_buffer.v``
+     - 72
+     - ldpc_rx
+     - control
+     - ``assign bank_we[bank] = fill_en[bank] ? fill_we[bank] : pass_wr_hit;``
+     - ``assign bank_we[bank] = fill_en[bank] ? pass_wr_hit : fill_we[bank];``
+     - test-ldpc_rx
+     - 20261221
+     - not yet run
+   * - M80
+     - ``rtl/ldpc/kpd_ldpc_rx_stream.v``
+     - 88
+     - ldpc_rx
+     - data
+     - ``lanes_below[bit_index] = (bit_index < count);``
+     - ``lanes_below[bit_index] = (bit_index <= count);``
+     - test-ldpc_rx
+     - 20261221
+     - not yet run
+   * - M81
+     - ``rtl/ldpc/kpd_ldpc_harq_jobs.v``
+     - 100
+     - ldpc_harq
+     - control
+     - ``if (done_take) done_seq_reg <= done_seq_reg + 1'b1;``
+     - ``if (done_take) done_seq_reg <= done_seq_reg + 1'b0;``
+     - test-ldpc_harq
+     - 20261221
+     - not yet run
+   * - M82
+     - ``rtl/ldpc/kpd_ldpc_harq_read.v``
+     - 231
+     - ldpc_harq
+     - control
+     - ``cursor_valid_reg <= 1'b0;``
+     - ``cursor_valid_reg <= 1'b1;``
+     - test-ldpc_harq
+     - 20261221
+     - not yet run
+   * - M83
+     - ``rtl/ldpc/kpd_ldpc_harq_read.v``
+     - 413
+     - ldpc_harq
+     - data
+     - ``buffer_read_reg <= buffer_read_reg + 1'b1;``
+     - ``buffer_read_reg <= buffer_read_reg + 1'b0;``
+     - test-ldpc_harq
+     - 20261221
+     - not yet run
+   * - M84
+     - ``rtl/ldpc/kpd_ldpc_harq_write.v``
+     - 296
+     - ldpc_harq
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - test-ldpc_harq
+     - 20261221
+     - not yet run
+   * - M85
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 285
+     - ldpc_core
+     - control
+     - ``if (hd_fin && drained) mode <= M_IDLE;``
+     - ``if (hd_fin || drained) mode <= M_IDLE;``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M86
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 324
+     - ldpc_core
+     - control
+     - ``f2_valid <= 1'b0;``
+     - ``f2_valid <= 1'b1;``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M87
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 417
+     - ldpc_core
+     - data
+     - ``s1_fsel <= fwd_ws ? 2'd1 : fwd_pws ? 2'd2 : 2'd0;``
+     - ``s1_fsel <= fwd_ws ? fwd_pws ? 2'd2 : 2'd0 : 2'd1;``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M88
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 430
+     - ldpc_core
+     - data
+     - ``if (s3_valid && s3_first && !s3_hd) s4_rv <= row_valid[s3_row];``
+     - ``if (s3_valid || s3_first && !s3_hd) s4_rv <= row_valid[s3_row];``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M89
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 583
+     - ldpc_core
+     - control
+     - ``if (rq_pop) rq_rd <= rq_rd + 2'd1;``
+     - ``if (rq_pop) rq_rd <= rq_rd - 2'd1;``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M90
+     - ``rtl/ldpc/kpd_ldpc_core.v``
+     - 599
+     - ldpc_core
+     - control
+     - ``if (!rst_n || accept) row_valid <= {NSLOT{1'b0}};``
+     - ``if (!rst_n && accept) row_valid <= {NSLOT{1'b0}};``
+     - test-ldpc_core
+     - 20261221
+     - not yet run
+   * - M91
+     - ``rtl/ldpc/kpd_ldpc_out_issue.v``
+     - 210
+     - ldpc_out
+     - data
+     - ``assign data_room = data_used_reg < DATA_LIMIT;``
+     - ``assign data_room = data_used_reg <= DATA_LIMIT;``
+     - test-ldpc_out
+     - 20261221
+     - not yet run

@@ -16,7 +16,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 UNITS = ["cfg", "plan", "llrbuf", "sched", "gather", "rr", "scl", "crc"]
 # the channel estimator's units share rtl/ceq; a file belongs to the unit its name starts with
 CEQ_UNITS = ["ceq_cfg", "ceq_in", "ceq_dmrs", "ceq_est", "ceq_noise", "ceq_eq", "ceq_pack"]
-BLOCKS = {"engine": UNITS, "ceq": CEQ_UNITS}
+# the LDPC decoder's units share rtl/ldpc in the same way
+LDPC_UNITS = ["ldpc_cfg", "ldpc_job", "ldpc_rx", "ldpc_harq", "ldpc_core", "ldpc_out"]
+BLOCKS = {"engine": UNITS, "ceq": CEQ_UNITS, "ldpc": LDPC_UNITS}
+SHARED_FOLDERS = {"ceq": CEQ_UNITS, "ldpc": LDPC_UNITS}
 WAIVER_LIMIT = 2
 # KEEP_MUTANT_COPIES=1 keeps each mutated copy and its build for a look afterwards
 KEEP_COPIES = os.environ.get("KEEP_MUTANT_COPIES", "") == "1"
@@ -359,24 +362,28 @@ def scan_file(path):
 
 def unit_of(path):
     parts = pathlib.PurePosixPath(path).parts
-    if parts[1] != "ceq":
+    if parts[1] not in SHARED_FOLDERS:
         return parts[1]
     stem = pathlib.PurePosixPath(path).stem
-    for unit in CEQ_UNITS:
+    for unit in SHARED_FOLDERS[parts[1]]:
         if stem == f"kpd_{unit}" or stem.startswith(f"kpd_{unit}_"):
             return unit
-    return "ceq_top"
+    return f"{parts[1]}_top"
 
 
 def unit_files(unit):
-    if unit in CEQ_UNITS:
-        folder = ROOT / "rtl" / "ceq"
-        return sorted(p for p in folder.glob("*.v") if unit_of(str(p.relative_to(ROOT))) == unit)
+    for folder_name, units in SHARED_FOLDERS.items():
+        if unit in units:
+            folder = ROOT / "rtl" / folder_name
+            return sorted(p for p in folder.glob("*.v") if unit_of(str(p.relative_to(ROOT))) == unit)
     return sorted((ROOT / "rtl" / unit).glob("*.v"))
 
 
 def block_of(unit):
-    return "ceq" if unit in CEQ_UNITS else "engine"
+    for block, units in SHARED_FOLDERS.items():
+        if unit in units:
+            return block
+    return "engine"
 
 
 def test_target(unit):
@@ -609,6 +616,7 @@ def lint_command(folder, file):
     module = pathlib.PurePosixPath(file).stem
     return ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             f"-I{folder}/rtl/common", f"-I{folder}/rtl/tables", f"-I{folder}/rtl/ceq",
+            f"-I{folder}/rtl/ldpc", f"-I{folder}/rtl/ldpc/tables",
             "-y", f"{folder}/rtl/{folder_name}", "-y", f"{folder}/rtl/common",
             "--top-module", module, f"{folder}/{file}"]
 
@@ -723,7 +731,7 @@ def run(args):
             print("FAIL mutants: no units selected")
             print("0 passed, 1 failed")
             return 1
-        unknown = [u for u in units if u not in UNITS + CEQ_UNITS]
+        unknown = [u for u in units if u not in UNITS + CEQ_UNITS + LDPC_UNITS]
         if unknown:
             raise SystemExit(f"unknown units: {', '.join(unknown)}")
     rows = [row for row in table if units is None or row["unit"] in units]
