@@ -252,13 +252,42 @@ write stage. The generated schedule table gives, per row, a read order
 of the pipeline and reports the circulant and stall cycles per iteration,
 which the decoder budget run checks against the RTL's count.
 
+In the RTL the read pass takes a sequencer stage, the table look-up and the
+reciprocal multiply before the circulant issues, three cycles after the
+sequencer. After issue come the forwarding select and the relative shift,
+two shifter stages, v = sat(a − c_old) with the store writes and |v|, and
+the min accumulation. The write pass reads the store, forms APP_j and writes
+the column in three stages. A row's last read and its first write are
+exactly 8 cycles apart. Each column keeps a 2-bit count of writes
+outstanding (loads and read-pass reads add one, writes take one away). A
+read of a column with a pending write issues only when that write happens
+in the same or the next cycle, and then takes the data and rotation
+forwarded from the write stage or the stage before it. Two row slots hold
+the per-row state, and a row may take a slot whose previous row has at most
+6 write-pass entries left.
+
+Loading overlaps decoding, because the scoreboard holds a read of a column
+that has not been loaded yet. Columns 0 and 1 are punctured and need no
+load request, and ``ld_done`` follows the last request by three cycles.
+With ET set the pipeline drains at the end of every iteration before the
+flags are judged. A CB with MAX_ITER 0 runs one iteration.
+
+The generator (``rtl/ldpc/tables/gen_ldpc_tables.py``) orders the extension
+rows greedily in two groups (rows 4 to 23 and 24 to 45 of BG1, 4 to 19 and
+20 to 41 of BG2), so that a first transmission decodes an optimized prefix,
+and tunes the read and write orders for R = 24 (BG1) and R = 20 (BG2). The
+row order is in ``rtl/ldpc/tables/ldpc_row_order.txt`` and the cycle
+model's figures for every R in ``ldpc_schedule_report.txt``.
+
 Hard decisions
 ~~~~~~~~~~~~~~
 
 After the last iteration the core writes the hard decisions of the K' bits
 c_0 to c_{K'−1} (columns 0 upwards, unrotated) into its one-CB hard-decision
-buffer. The core may then take its next CB and decode it, but it cannot
-write the next hard decisions until out has released the buffer.
+buffer. It does so by one more pass of the systematic columns through the
+read pipeline with a zero shift. The core may then take its next CB and
+decode it, but that pass waits until out has released the buffer, and
+``cb_ready`` is high only while the core is idle and drained.
 
 CRCs and output
 ---------------
@@ -290,6 +319,13 @@ error flag is set. Write data follows its AW. Write responses are in order
 (one ID). An error response sets the job's write error flag and counts as an
 answer.
 
+harq keeps up to four jobs live, each with its count of unanswered write
+words and open read bursts. A read burst leaves the read buffer only once
+its last beat is in, so that a burst with an error response can be turned
+into zeros. An AW is issued once the burst's first word is in the write
+FIFO, at most eight writes are outstanding, and RLAST, RID and BID are not
+used (bursts end on the block's own beat count).
+
 Read after write. A job whose COMBINE is set issues its first read only
 after every write of every earlier job has been issued and answered. harq
 counts this per job: each job's expected words (C·Lc when WRITE_BACK is set,
@@ -308,8 +344,9 @@ looks at the beat at the front of the input (``pkt_valid``, ``pkt_tag``):
 
 - The tag is the job's: the job is sent to rx (one command per CB, or one
   drop command when the descriptor is in error) and rx binds the packet.
-- The tag is that of a job still in the job FIFO: the job closes as packet
-  missing. It is sent to out alone, and the next job is taken.
+- The tag is that of a later job, still in the job FIFO or already popped
+  and being derived: the job closes as packet missing. It is sent to out
+  alone, and the next job is taken.
 - Otherwise the job waits with the beat unread, until the packet's own job
   is pushed or another beat is at the front.
 
@@ -321,6 +358,12 @@ is set. If the G-th LLR's beat has no TLAST, the following beats are dropped
 through TLAST or up to the next tag change, and the long flag is set. The
 lanes after the G-th LLR of a beat are ignored. A drop command consumes the
 packet through its end and sets no flag.
+
+rx takes a beat only in the cycle its last used lanes are consumed, so
+TREADY is combinational and a beat that also starts the next CB waits until
+that CB has a buffer. Updates of one word from several streams in one cycle
+are merged when their lanes do not overlap and applied one after another
+otherwise, which gives the same sums.
 
 Ordering and ownership
 ----------------------
@@ -340,6 +383,10 @@ decoded CB), so a core that finishes early keeps its result in its
 hard-decision buffer. The oldest CB never waits on a resource that a
 younger CB holds. Backpressure on either output stream stops out, then the
 cores, then rx, then the input, and never drops data.
+
+The two output streams are ordered each on its own, so data beats of a
+later job may leave before an earlier job's status, for example while that
+status waits for its write responses.
 
 The status of a decoded job is posted after its last data beat, after rx
 has ended its packet and after harq has every write response of the job.
