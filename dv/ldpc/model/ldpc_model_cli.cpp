@@ -339,6 +339,24 @@ int query(const RowOrder& order) {
       buffer.resize(size_t(cb.Lc) * 32, 0);
       DecodeResult d = decode_cb(cb, buffer, order);
       out << "iters " << d.iterations << " bits " << bits_text(d.bits);
+    } else if (command == "decodecb") {
+      // every field of the core's CB parameters, then Lc words of buffer
+      CbParams cb;
+      int et;
+      std::string buffer_text;
+      in >> cb.bg >> cb.Zc >> cb.ils >> cb.Kp >> cb.F >> cb.Ncbc >> cb.Lc >> cb.R >> cb.max_iter >> et >>
+          buffer_text;
+      cb.K = cb.Kp + cb.F;
+      cb.et = et != 0;
+      std::vector<int8_t> buffer = parse_bytes(buffer_text);
+      if (!in || (cb.bg != 1 && cb.bg != 2) || cb.Zc < 2 || cb.Zc > 384 || cb.ils < 0 || cb.ils > 7 ||
+          cb.K != (cb.bg == 1 ? 22 : 10) * cb.Zc || cb.R < 4 || cb.R > graph(cb.bg).rows || cb.max_iter < 1 ||
+          buffer.size() != size_t(cb.Lc) * 32) {
+        out << "err bad decodecb request";
+      } else {
+        DecodeResult d = decode_cb(cb, buffer, order);
+        out << "iters " << d.iterations << " bits " << bits_text(d.bits);
+      }
     } else if (command == "crc") {
       std::string poly, bits_in;
       in >> poly >> bits_in;
