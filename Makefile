@@ -38,11 +38,15 @@ include tools/gls.mk tools/equiv.mk
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk)))
 TESTS      := test-tables $(addprefix test-,$(filter-out ceq_% ldpc_%,$(UNIT_TESTS))) test-top test-top-sim \
               regress-ci perf-decoder perf-occasion perf-plan perf-occupancy
+LDPC_TESTS := $(addprefix test-,$(filter ldpc_%,$(UNIT_TESTS))) test-ldpc-tables test-ldpc-model \
+              test-ldpc-core-model \
+              test-ldpc-top test-ldpc-top-sim regress-ldpc-ci perf-ldpc-decoder perf-ldpc-input \
+              perf-ldpc-latency perf-ldpc-load-new perf-ldpc-load-retx
 CEQ_TESTS  := $(addprefix test-,$(filter ceq_%,$(UNIT_TESTS))) test-ceq-model test-ceq-top \
               test-ceq-top-sim regress-ceq-ci test-ceq-chain perf-ceq-throughput perf-ceq-latency \
               perf-ceq-load
 
-.PHONY: all lint lint-verilator lint-slang lint-ceq lint-ldpc test elab tables test-tables clean
+.PHONY: all lint lint-verilator lint-slang lint-ceq lint-ldpc test elab tables test-tables model clean
 
 all: lint test elab
 
@@ -70,6 +74,9 @@ elab:
 tables:
 	$(PYTHON) rtl/tables/gen_tables.py rtl/tables
 
+# protocol models, outside make check
+model: model-ldpc
+
 test-tables:
 	$(PYTHON) dv/scripts/check_tables.py
 
@@ -94,7 +101,7 @@ CHECK_FIRST  := mutants-ci coverage mutants-proofs perf-occupancy test-ceq-top t
                 test-ceq-model regress-ci test-scl
 CHECK_LAST   := formal-ceq
 
-CHECK_TARGETS = $(TESTS) $(CEQ_TESTS) coverage coverage-ceq formal formal-sim mutants-proofs \
+CHECK_TARGETS = $(TESTS) $(CEQ_TESTS) $(LDPC_TESTS) coverage coverage-ceq formal formal-sim mutants-proofs \
                 formal-ceq formal-ceq-sim mutants-ci
 CHECK_ORDER   = $(CHECK_FIRST) $(filter-out $(CHECK_FIRST) $(CHECK_LAST),$(CHECK_TARGETS)) $(CHECK_LAST)
 
@@ -106,6 +113,9 @@ log-regress-ceq-ci log-test-ceq-top-sim: | log-test-ceq-top
 log-coverage-ceq: | log-test-ceq-top log-test-ceq-top-sim
 log-perf-ceq-latency: | log-perf-ceq-throughput
 log-perf-ceq-load: | log-perf-ceq-latency
+log-test-ldpc-top-sim log-regress-ldpc-ci log-perf-ldpc-latency: | log-test-ldpc-top
+log-perf-ldpc-load-new: | log-perf-ldpc-latency
+log-perf-ldpc-load-retx: | log-perf-ldpc-load-new
 
 # The three mutant proofs are independent, so they run side by side.
 CHECK_LEAF_FLAGS_mutants-proofs := -j3
@@ -152,7 +162,7 @@ run_logged = ( start=$$(date +%s); \
                  times; } > $(LOGS)/$(1).time; \
                echo "== $(1): exit $$(cat $(LOGS)/$(1).rc)" )
 
-.PHONY: check check-tests check-tests-ceq check-coverage check-formal check-mutants \
+.PHONY: check check-tests check-tests-ceq check-tests-ldpc check-coverage check-formal check-mutants \
         $(addprefix log-,$(CHECK_TARGETS))
 
 $(addprefix log-,$(CHECK_TARGETS)): log-%:
@@ -162,12 +172,14 @@ $(addprefix log-,$(CHECK_TARGETS)): log-%:
 test:
 	@mkdir -p $(LOGS)
 	@rm -f $(LOGS)/*.log $(LOGS)/*.rc $(LOGS)/*.time
-	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) check-tests check-tests-ceq
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) check-tests check-tests-ceq check-tests-ldpc
 	@$(PYTHON) dv/scripts/summarize.py $(LOGS) doc/known_issues.rst
 
 check-tests: $(addprefix log-,$(TESTS))
 
 check-tests-ceq: $(addprefix log-,$(CEQ_TESTS))
+
+check-tests-ldpc: $(addprefix log-,$(LDPC_TESTS))
 
 check-coverage: log-coverage log-coverage-ceq
 

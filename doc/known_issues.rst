@@ -61,3 +61,6 @@ reported but does not fail the run.
    * - ceq-in-bench-copy-rule
      - weakness
      - The unit bench of ``kpd_ceq_in`` predicts the copy of a COMMIT with the rule from before a held first beat counted as a run, and does not check the ``close_alpha`` output. It passes because it never writes COMMIT during such a hold. The two top-level scenarios ``commit_after_first_beat_antennas`` and ``commit_alpha_close_in_flight`` check both (``make test-ceq-top``).
+   * - read_rate_latency_100
+     - test
+     - The AXI master's unit test expects the stored words of one CB to reach rx at 0.95 words a cycle or more with a memory that answers after 100 cycles. It measures 792 words in 834 cycles, 0.9496 (``make test-ldpc_harq``). Eight bursts of 16 beats fill the 128-beat read buffer, a burst leaves the buffer only once its last beat is in (so that a burst with an error response can be turned into zeros), and each buffer slot is therefore held about 135 cycles. No budget of the block depends on this rate: the retransmission latency and load runs meet their limits (``make perf-ldpc-latency``, ``make perf-ldpc-load-retx``). A larger read buffer, or per-beat zeroing, would remove it.

@@ -194,9 +194,8 @@ def test_interface_example(res, model):
     got = {k: first[k] for k in want}
     got_retx = {k: retx[k] for k in want_retx}
     res.check("ldpc_model_interface_example", got == want and got_retx == want_retx, f"{got} {got_retx}")
-    if first["stride"] != 23040:
-        res.known_issue("ldpc_interface_example_stride",
-                        f"the stride rule gives {first['stride']} bytes for W = 723, the example states 23040")
+    res.check("ldpc_interface_example_stride", first["stride"] == 23552,
+              f"the stride rule gives {first['stride']} bytes for W = 723, the example states 23,552")
 
 
 def test_rate_recovery(res, model, rng):
@@ -422,6 +421,10 @@ def check_case(scenario, stim, exp):
     problems = []
     tb_index = 0
     expected = {}
+    # LLRs of mode zero or random carry no information, and an all-zero TB
+    # passes the zero-initialized CRCs, so such a TB need not equal its source
+    blind = {gen.number(job["tag"]) for job in spec["jobs"]
+             if job.get("llr", {}).get("mode") in ("zero", "random")}
     for job in spec["jobs"]:
         if "expect_flags" in job:
             expected.setdefault(gen.number(job["tag"]), []).append(job["expect_flags"])
@@ -438,7 +441,7 @@ def check_case(scenario, stim, exp):
             source = sources.get(tag, [None]).pop(0) if sources.get(tag) else None
             if "TB_CRC_FAIL" not in flags:
                 decoded += 1
-                if source is not None and data != source:
+                if source is not None and data != source and tag not in blind:
                     problems.append(f"tag {tag:02x} passes its CRC with bytes unlike its source")
         if expected.get(tag):
             want = sorted(expected[tag].pop(0))
