@@ -335,6 +335,28 @@ expected words. A count of writes outstanding now would be wrong, because an
 earlier job's writes may not have been issued yet when the next job's
 commands arrive.
 
+The read-after-write rule and the CB pipeline were model-checked before
+their RTL was final (``ldpc_model_check.rst``, ``make model``). That work
+fixed these rules:
+
+- The rule compares every earlier job's answered words with its expected
+  words, not only the job just before, which may have nothing to write. It
+  waits for write responses, not for the writes' issue, and counts earlier
+  jobs only, so a job with COMBINE and WRITE_BACK never waits for itself.
+- harq's write side keeps issuing writes and taking responses while its
+  read side waits, and every decoded job reaches harq's per-job counting,
+  also with neither COMBINE nor WRITE_BACK (expected words 0).
+- The memory system must make a write visible to every read issued after its
+  response, and must perform writes of one ID in order, also for bufferable
+  AxCACHE values.
+- A freed CB buffer, hard-decision buffer or status slot is seen free one
+  cycle later. A core holding a finished CB is not free, fills end oldest
+  first and passes run one at a time in CB order, so every core and
+  hard-decision buffer holds CBs older than any still in a CB buffer.
+- At most six CBs (two buffers, two cores, two hard-decision buffers) lie
+  between the input and out, so the 4-bit sequence number never names two
+  live CBs.
+
 Packets and jobs
 ----------------
 
