@@ -326,6 +326,9 @@ words 0 to Lc − 1.
   earlier job has been issued and answered, so a retransmission pushed right
   behind its own previous transmission reads the soft bits that
   transmission wrote.
+- The memory system must make a write visible to every read issued after
+  its write response, and must perform writes in order, whatever AxCACHE
+  says. The read-after-write rule relies on both.
 - A read burst with an error response on any beat is taken as zeros, and the
   job's AXI_READ_ERROR is set. A write error response sets AXI_WRITE_ERROR.
   Either way the job completes normally.
