@@ -160,3 +160,81 @@ errors and mode changes, and against its budgets.
      - medium
      - COMMIT copies at the cell's next slot boundary in the stream (the first run with another slot), as the engine's does at its next tick.
      - Top level ``c5_commit_slot`` (COMMIT written between runs of one slot and mid-run: the switch happens exactly at the next slot's first run).
+
+Review of the LDPC decoder
+--------------------------
+
+The plan of ``kpd_ldpc`` was reviewed once by reading, by three reviewers
+who each took one kind of failure (ordinary operation; limits, errors and
+mode changes; budgets), with the base graphs and rate-matching functions of
+py3gpp at hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - An rv 2 retransmission of the load slot (TBS 53,288, Zc 352, k0' = 11,512, k0' + E = 26,452 > Ncb' = 23,128) wraps the buffer, so all 46 rows are decoded: 316 circulants an iteration and at least 35,392 cycles per core against the 33,750 budget. A one-CB rv 2 retransmission at Zc 384 needs about 3,700 to 4,000 cycles against 3,600.
+     - high
+     - The budgets name the transmission and its rows. New data keeps 60 % of the slot and 3,600 cycles. A slot in which every cell retransmits at full length must finish within one slot, and its one-CB latency within 4,400 cycles.
+     - ``make perf-ldpc-load-new``, ``make perf-ldpc-load-retx`` and ``make perf-ldpc-latency`` (rv 0 and rv 2), each with its cycles.
+   * - L2
+     - With a read-shift-subtract-min-write pipeline of about 8 cycles, row 4 of BG1 ({0, 1, 26}) stalls at least 7 cycles every iteration, and one column-order rule shared by reads and writes gave about 3,000 cycles for the 24-row decoder case against 2,400.
+     - high
+     - The pipeline from last read to first write is at most 8 cycles. Each row has a generated read order and a separate write order, extension rows may be permuted, the generator runs a cycle model of the pipeline, and a read may take the value forwarded from the write stage.
+     - ``make perf-ldpc-decoder`` (the 24-row case, circulant and stall cycles per iteration, checked against the generator's cycle model).
+   * - L3
+     - The write pass forms APP = V2C + C2V_new, but no V2C was kept, and the APP read port is busy every cycle with the next layer, so V2C could not be read again.
+     - high
+     - A 1R1W variable-to-check store in each core carries V2C from the read pass to the write pass.
+     - Every decode test (``make test-ldpc-core-model`` compares every hard decision with the model), and the store's depth bound in the core's bound checker.
+   * - L4
+     - Job N's packet lost its TLAST. The plan dropped beats to the next TLAST, so job N + 1's packet went with it and every later job decoded its successor's LLRs into its own HARQ buffer, for good.
+     - high
+     - Packets pair with jobs by tag. A new tag ends the packet, a later job's packet closes the jobs before it as packet missing, and an unknown tag waits for its push.
+     - Top level ``tb_lost_tlast``, ``tb_lost_packet``, ``tb_orphan_packet`` and ``tb_packet_before_push``: every later job decodes its own LLRs and the HARQ memory matches the model.
+   * - L5
+     - Job N (rv 0, write-back) and job N + 1 (rv 2, combining, same base), pushed back to back with C = 1: job setup overlaps, so N + 1's reads were issued while N's writes had not been issued. A count of writes outstanding was zero, the reads returned stale memory, and N + 1's write-back destroyed N's soft bits.
+     - high
+     - A combining job's first read waits until every write of every earlier job has been issued and answered, counted per job.
+     - Top level ``tb_harq_back_to_back`` with a slow write channel, under the memory model's check of every read against earlier jobs' writes; ``retransmission_same_base_*`` of ``make test-ldpc_harq``; the message-level model ``harq_order.m`` (``make model-ldpc``).
+   * - L6
+     - rv 0 with write-back left 467 words; rv 2 combined with write-back off and its status returned 723; rv 3 then combined words 467 to 722, which held another TB's soft bits.
+     - high
+     - The status returns the length in memory (the old one when write-back is off), and the old length counts as 0 when combine is off.
+     - Top level ``dr_l6_writeback_off`` (rv 0, rv 2 with write-back off, rv 3).
+   * - L7
+     - Lengths mixed LLRs and words: after rv 2 the status returned 723 words (23,136 LLRs), and the third transmission was refused because 23,136 > Ncb' = 23,128.
+     - medium
+     - Lengths are words everywhere, W = ⌈Ncb'/32⌉, and lanes past Ncb' are zero.
+     - Top level ``dr_l7_three_tx`` (three transmissions of a TB whose Ncb' is not a multiple of 32).
+   * - L8
+     - Qm 8 streams each update their word every beat. On single-port banks a read-modify-write costs two accesses, so the input ran at 0.5 beats a cycle, and with E/Qm = Ncb' two streams hit the same word in the same beat (0.67).
+     - medium
+     - Streams collect whole words, updates of one word from several streams merge before the bank, and banks have queues. The input target applies for E ≤ Ncb', and with repetition the rate must stay at or above 0.5.
+     - ``make perf-ldpc-input`` (Qm 2, 4, 6 and 8, with and without repetition, and E/Qm = Ncb').
+   * - L9
+     - MAX_ITER written between CB 3 and CB 4 of a TB could give one TB two iteration limits in the RTL but not in the model.
+     - low
+     - MAX_ITER and AXI_ATTR are copied into the job at the push, and a job starts at its pop, only while ENABLE is set.
+     - Top level ``tb_maxiter_enable_mid``; the copy at push in ``make test-ldpc_cfg``.
+   * - L10
+     - nrRateMatchLDPC accepts one layer only, and nrRateRecoverLDPC fails when E is an exact multiple of Ncb'.
+     - low
+     - The generator computes E_r for NL layers and matches each CB alone with its own E_r, and does limited-buffer rate matching itself. The test plan says so.
+     - ``make test-ldpc-model`` (the generator's rate matching against the model's recovery for NL 1 to 4 and limited buffers, and the model against nrRateRecoverLDPC where the package works).
+   * - L11
+     - A reset in the middle of an output packet left the sink's packet open. A retransmission pushed before the previous status returned had no stored length to give.
+     - low
+     - The memory system, LLR source and sinks are reset with the block, and the interface document gives the stored-length formula with an example.
+     - Top level ``tb_reset_mid`` (sinks and memory reset with the block, an APB access in the first cycle after) and ``dr_l11_formula_b2b``.
+   * - L12
+     - E_r ≤ 16·Ncb' had not been checked against real allocations. It holds: the largest ratio found is about 6.8 (MCS table 3, lowest MCS, TB scaling 0.25; 1.7 for table 1).
+     - low
+     - The figure is in the plan, and the limit stays.
+     - Top level ``dr_l12_e_limit`` (E_r = 16·Ncb' decoded, and just above it a descriptor error); ``make test-ldpc_job`` at the same points.

@@ -8,9 +8,12 @@ Scenario keys (all optional except jobs):
   jobs                  list of jobs, each with
     id                  name used by steps and references (default str(tag))
     tag, bg (1/2), tbs, g, qm, nl, rv, tbs_lbrm, base, max_iter, et, combine, write_back
-    stored_len          number or "lc:<job id>" (that job's combined length) or "lc:prior"
+    stored_len          number, "lc:<job id>" (that job's combined length, which may itself refer on),
+                        "sts:<job id>" (the STORED_LEN that job's status returns: its combined length
+                        with write_back, else its own stored_len) or "lc:prior"
     data                "random" (default) or {"same_as": <job id>}, the TB bits
-    llr                 {"mode": "clean", "amplitude": 32} (default),
+    llr                 {"mode": "clean", "amplitude": 32, "negative": n} (default; "negative" is the
+                        magnitude given to 1 bits, up to 128, default the amplitude),
                         {"mode": "awgn", "snr_db": 1.0, "scale": 4.0, "clamp": 127},
                         {"mode": "random"} or {"mode": "zero"}
     packet              {"omit": bool, "tag": t, "beats": n (send only n beats), "no_tlast": bool
@@ -18,6 +21,11 @@ Scenario keys (all optional except jobs):
                          LLR's, TLAST on the last), "llrs": n (LLRs sent when the job has no code),
                          "gap": idle cycles before each beat, "pad": "random"|"zero"}
     desc                {"d0".."d7": value} raw descriptor words that replace the built ones
+    expect_flags        the exact set of status flags the model must give this job, e.g. ["DECODED"]
+    expect_status       {"stored_len", "cbs", "cb_crc_fails", "iterations": number} fields the model's
+                        status must have
+    expect_derived      {name: value} values of derive() the job must have, e.g. {"F": 0, "k0c": 324},
+                        so that a scenario keeps the corner it was written for
   memory                list of {"job": id, "fill": "random"|"zero", "words": n} (CB regions of the job,
                         words 0 to n - 1, default the job's stored length) or
                         {"job": id, "prior": {job keys}} (the soft bits an earlier transmission of the
@@ -28,6 +36,10 @@ Scenario keys (all optional except jobs):
                         {"orphan": {"tag": t, "beats": n, "tlast": bool}},
                         {"apb": "W"|"R"|"E", "addr": a, "data": d, "expect": v|"x"}, {"reset": gap},
                         {"comment": text}; any entry may carry "gap" (idle cycles)
+
+Expectations are checked against the model's output for the generated case (the model is run here
+for it) and matched to statuses by tag in push order, so a job cut by a reset carries none. A job
+expected DECODED without TB_CRC_FAIL must also return its own source bytes.
 
 Numbers may be given as integers or "0x" strings. In the .stim file gaps, waitsts counts and set
 values are decimal, every other number is hex.
@@ -61,6 +73,11 @@ from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 DEFAULT_MODEL = os.path.join(ROOT, "build", "ldpc_model", "ldpc_model")
+ROW_ORDER_TABLE = os.path.join(ROOT, "rtl", "ldpc", "tables", "ldpc_row_order.txt")
+DEFAULT_ROW_ORDER = ROW_ORDER_TABLE if os.path.exists(ROW_ORDER_TABLE) else "natural"
+STATUS_FLAGS = ["TB_CRC_FAIL", "DESC_ERROR", "PACKET_MISSING", "PACKET_SHORT", "PACKET_LONG",
+                "AXI_READ_ERROR", "AXI_WRITE_ERROR", "DECODED"]
+STATUS_FIELDS = {"cbs": (16, 9), "cb_crc_fails": (25, 9), "stored_len": (34, 10), "iterations": (44, 16)}
 MODULATION = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 LIFT_SETS = [2, 3, 5, 7, 9, 11, 13, 15]
 
@@ -98,7 +115,7 @@ def derive(job):
         kb = 22
     else:
         kb = 10 if B > 640 else 9 if B > 560 else 8 if B > 192 else 6
-    zc = min(z for z in getZlist() if kb * z >= Kp)
+    zc = int(min(z for z in getZlist() if kb * z >= Kp))
     K = (22 if bg == 1 else 10) * zc
     N = (66 if bg == 1 else 50) * zc
     if g % (nl * qm) or g // (nl * qm) < C:
@@ -175,7 +192,9 @@ def to_llrs(bits, mode, rng):
     kind = mode.get("mode", "clean")
     signs = 1 - 2 * np.asarray(bits, dtype=float)
     if kind == "clean":
-        return np.full(len(bits), number(mode.get("amplitude", 32))) * signs.astype(int)
+        amplitude = number(mode.get("amplitude", 32))
+        negative = number(mode.get("negative", amplitude))
+        return np.where(signs > 0, amplitude, -negative).astype(int)
     if kind == "awgn":
         snr = 10 ** (float(mode["snr_db"]) / 10)
         sigma = np.sqrt(1 / (2 * snr))
@@ -224,17 +243,27 @@ class Case:
         return job
 
     # references between jobs
-    def stored_len(self, job):
+    def stored_len(self, job, chain=()):
         value = job.get("stored_len", 0)
-        if isinstance(value, str) and value.startswith("lc:"):
-            ref = value[3:]
-            if ref == "prior":
-                return self.prior_lc[job["id"]]
-            p = derive(self.jobs[ref])
-            if p is None:
-                raise ValueError(f"{job['id']}: stored_len refers to job {ref}, which has no valid code")
-            return p["Lc"]
-        return number(value)
+        if not isinstance(value, str) or value.startswith("0x") or value.isdigit():
+            return number(value)
+        kind, _, ref = value.partition(":")
+        if kind not in ("lc", "sts") or not ref:
+            raise ValueError(f"{job['id']}: stored_len {value} not understood")
+        if kind == "lc" and ref == "prior":
+            return self.prior_lc[job["id"]]
+        if ref not in self.jobs:
+            raise ValueError(f"{job['id']}: stored_len refers to unknown job {ref}")
+        if ref in chain or ref == job["id"]:
+            raise ValueError(f"{job['id']}: stored_len references loop through job {ref}")
+        target = dict(self.jobs[ref])
+        target["stored_len"] = self.stored_len(target, chain + (job["id"],))
+        if kind == "sts" and not target["write_back"]:
+            return target["stored_len"]
+        p = derive(target)
+        if p is None:
+            raise ValueError(f"{job['id']}: stored_len refers to job {ref}, which has no valid code")
+        return p["Lc"]
 
     def resolved(self, job):
         job = dict(job)
@@ -360,6 +389,56 @@ class Case:
             if line.startswith("memw "):
                 yield "mem " + line[5:]
 
+    # expectations, checked against the model's output
+    def expected_jobs(self):
+        return [i for i in self.order if "expect_flags" in self.jobs[i] or "expect_status" in self.jobs[i]]
+
+    def check_expectations(self, exp_lines):
+        pending = {}
+        for step in self.steps():
+            if "push" in step:
+                job = self.jobs[step["push"]]
+                pending.setdefault(job["tag"], []).append(job)
+        tbs = [line.split() for line in exp_lines if line.startswith("tb ")]
+        statuses = [int(line.split()[1], 16) for line in exp_lines if line.startswith("sts ")]
+        problems = []
+        checked = set()
+        tb_index = 0
+        for word in statuses:
+            tag = word & 0xFF
+            flags = sorted(STATUS_FLAGS[k] for k in range(8) if word >> (8 + k) & 1)
+            data = None
+            if "DECODED" in flags:
+                if tb_index < len(tbs):
+                    data = tbs[tb_index][3] if len(tbs[tb_index]) > 3 else ""
+                tb_index += 1
+            if not pending.get(tag):
+                problems.append(f"status {word:016x} of tag {tag:02x} matches no push")
+                continue
+            job = pending[tag].pop(0)
+            if job["id"] not in self.expected_jobs():
+                continue
+            checked.add(job["id"])
+            what = f"job {job['id']} (tag {tag:02x})"
+            want = job.get("expect_flags")
+            if want is not None and flags != sorted(want):
+                problems.append(f"{what}: model flags {flags}, expected {sorted(want)}")
+            for field, value in job.get("expect_status", {}).items():
+                low, width = STATUS_FIELDS[field]
+                seen = word >> low & ((1 << width) - 1)
+                if seen != number(value):
+                    problems.append(f"{what}: model {field} {seen}, expected {number(value)}")
+            if want is not None and "DECODED" in want and "TB_CRC_FAIL" not in want and data is not None:
+                bits = self.data_bits(job)
+                source = "".join("%02x" % int("".join(str(int(b)) for b in bits[k:k + 8]), 2)
+                                 for k in range(0, len(bits), 8))
+                if data != source:
+                    problems.append(f"{what}: model bytes differ from the job's source")
+        for i in self.expected_jobs():
+            if i not in checked:
+                problems.append(f"job {i}: no status in the model's output")
+        return problems
+
     def steps(self):
         if "steps" in self.s:
             return self.s["steps"]
@@ -371,8 +450,23 @@ class Case:
                 steps.append({"push": self.order[k + 8]})
         return steps
 
+    def check_derived(self):
+        for i in self.order:
+            job = self.jobs[i]
+            if "expect_derived" not in job:
+                continue
+            p = derive(self.resolved(job))
+            if p is None:
+                raise ValueError(f"job {i}: expect_derived on a descriptor in error")
+            for key, value in job["expect_derived"].items():
+                seen = [int(v) for v in p[key]] if isinstance(p[key], list) else int(p[key])
+                want = [number(v) for v in value] if isinstance(value, list) else number(value)
+                if seen != want:
+                    raise ValueError(f"job {i}: {key} is {seen}, the scenario expects {want}")
+
     def render(self):
         s = self.s
+        self.check_derived()
         memory = list(self.memory_records())
         self.emit(f"# kpd_ldpc case {s.get('name', 'unnamed')}, from gen_ldpc_case.py")
         self.emit("# records are played in file order, see the ordering rule of the generator")
@@ -432,18 +526,35 @@ def main():
     parser.add_argument("scenario")
     parser.add_argument("-o", "--output", help="the .stim file (default stdout)")
     parser.add_argument("--model", default=DEFAULT_MODEL, help="model binary, for earlier transmissions")
+    parser.add_argument("--row-order", default=DEFAULT_ROW_ORDER, help="the decoder's row order for the model")
     args = parser.parse_args()
     with open(args.scenario) as handle:
         scenario = json.load(handle)
     scenario.setdefault("name", os.path.splitext(os.path.basename(args.scenario))[0])
-    text = Case(scenario, args.model).render()
+    case = Case(scenario, args.model)
+    text = case.render()
     if args.output:
         os.makedirs(os.path.dirname(os.path.abspath(args.output)), exist_ok=True)
         with open(args.output, "w") as handle:
             handle.write(text)
     else:
         sys.stdout.write(text)
+    if case.expected_jobs():
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "case.stim")
+            with open(path, "w") as handle:
+                handle.write(text)
+            run = subprocess.run([args.model, "--row-order", args.row_order, path], capture_output=True, text=True)
+        if run.returncode:
+            sys.stderr.write(f"gen_ldpc_case: model failed on the case: {run.stderr}")
+            return 1
+        problems = case.check_expectations(run.stdout.splitlines())
+        if problems:
+            for problem in problems:
+                sys.stderr.write(f"gen_ldpc_case: {scenario['name']}: {problem}\n")
+            return 1
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

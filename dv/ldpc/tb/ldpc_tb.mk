@@ -16,7 +16,11 @@ LDPC_TB_JOBS       ?= 2
 LDPC_TB_SEED       ?= 1
 LDPC_TB_TIMEOUT    ?= 3600
 
-LDPC_TB_SIM_SCENARIOS ?= $(LDPC_TB_SCENARIOS)
+# The simulator's run in four states takes the base, error and reset
+# scenarios. The corner-case and design-review scenarios run under Verilator
+# only, because in the simulator they took half an hour on a loaded machine.
+LDPC_TB_SIM_SCENARIOS ?= $(filter-out $(LDPC_TB_CASES)/cc_% $(LDPC_TB_CASES)/dr_%,$(LDPC_TB_SCENARIOS)) \
+                         $(LDPC_TB_CASES)/dr_l11_reset_sinks.json
 
 # constrained-random seeds of CI
 LDPC_TB_CI_SEEDS   := $(shell seq 1 10)
@@ -37,6 +41,9 @@ LDPC_TB_RUN        := $(PYTHON) $(LDPC_TB_SCRIPTS)/run_ldpc_cases.py --jobs $(LD
 # Targets that run side by side share one build, so they take it under a lock.
 LDPC_TB_MAKE_BIN   := mkdir -p $(LDPC_TB_BUILD) && flock $(LDPC_TB_BUILD)/build.lock \
                       $(MAKE) --no-print-directory $(LDPC_TB_BIN)
+
+# scenarios too slow for CI, such as the largest C
+LDPC_TB_LONG_CASES := $(sort $(wildcard $(LDPC_TB_CASES)/long/*.json))
 
 # performance scenarios and the limits of the specification's budgets
 LDPC_PERF_CASES    := $(LDPC_TB_CASES)/perf
@@ -71,6 +78,12 @@ endef
 test-ldpc-top:
 	@$(LDPC_TB_MAKE_BIN) || { echo "FAIL test-ldpc-top"; exit 1; }
 	$(call LDPC_TB_RUN_CASES,test-ldpc-top,$(LDPC_TB_BUILD)/runs,$(LDPC_TB_BIN) $(LDPC_TB_RUNFLAGS),$(LDPC_TB_SCENARIOS))
+
+.PHONY: test-ldpc-top-long
+
+test-ldpc-top-long:
+	@$(LDPC_TB_MAKE_BIN) || { echo "FAIL test-ldpc-top-long"; exit 1; }
+	$(call LDPC_TB_RUN_CASES,test-ldpc-top-long,$(LDPC_TB_BUILD)/long_runs,$(LDPC_TB_BIN) $(LDPC_TB_RUNFLAGS),$(LDPC_TB_LONG_CASES))
 
 test-ldpc-top-sim: $(LDPC_TB_RTL_F)
 	$(call LDPC_TB_RUN_CASES,test-ldpc-top-sim,$(LDPC_TB_BUILD)/sim_runs,$(LDPC_TB_SIM_CMD),$(LDPC_TB_SIM_SCENARIOS))
