@@ -84,7 +84,8 @@ test-tables:
 # fails the run on any failure that the known-issues list does not name.
 LOGS         := $(BUILD)/logs
 MUTANT_UNITS := cfg plan llrbuf sched gather rr scl crc \
-                ceq_cfg ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack
+                ceq_cfg ceq_in ceq_dmrs ceq_est ceq_noise ceq_eq ceq_pack \
+                ldpc_cfg ldpc_job ldpc_rx ldpc_harq ldpc_core ldpc_out
 
 # Targets run CHECK_JOBS at a time across all groups, and the job counts
 # inside them follow the core count, so a two-core machine is not swamped.

@@ -257,6 +257,52 @@ The ``kpd_ceq_in_out`` and ``kpd_ceq_eq`` miters use Bitwuzla, because
 Yices did not finish the induction step of the M42 miter, with its ring of
 16 beats, in ten minutes.
 
+The LDPC decoder's two proofs share one miter of the job unit, which takes
+the derive stage, its divider and the lifting table along:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Row
+     - Module
+     - What is shown
+   * - M65
+     - ``kpd_ldpc_job``
+     - Every output is equal, and ``hqc_data`` is compared while
+       ``hqc_valid`` is asserted. ``job_words_reg`` may differ only while
+       the issue stage is empty and no harq command is offered. Every taken
+       job writes it, and before the first one ``hqc_data`` differs with no
+       command behind it.
+   * - M69
+     - ``kpd_ldpc_job``
+     - Every output is equal, and ``rxc_data`` and ``outc_data`` are
+       compared while their valid is asserted. ``job_seq_reg`` may differ
+       only while no decode command is offered. Every job that pairs for a
+       decode writes it, and drop and missing commands carry no sequence
+       number.
+
+Every command of the job unit enters a FIFO in rx, harq or out that writes
+only on valid and ready, so a field without its valid reaches nothing. The
+job miter takes both copies to power up equal and asserts the register
+equalities in every cycle, not only after the reset. This makes no
+difference to the result, because the reset in the first cycle overwrites
+every register. The miter uses Bitwuzla, which closes the induction in
+seconds. Yices did not finish the induction step in ten minutes.
+
+Two rows of the LDPC decoder needed more than the first run. M74 survived,
+because no job of the job bench put B exactly on a Kb threshold of BG2. The
+vector generator now adds a job on and one just above each of the three
+thresholds (B = 192, 560 and 640), and the job with B = 640 kills it. M85
+and M88 of ``kpd_ldpc_core`` are the block's two waivers, with their reasons
+in the table. M85 only makes the core ready one cycle earlier after a CB,
+which the specification allows, and M88 is equivalent by our reasoning, but
+a miter of the core with its memories and 384 lanes was not attempted.
+M86 hangs the core, and its run used to last until the core bench's
+watchdog at two million cycles, about six minutes. The watchdog now fires
+after 200,000 cycles plus 64 for each cycle of release hold, well above the
+test's longest run of about 43,000 cycles.
+
 Table
 -----
 
@@ -885,7 +931,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (rst_n) begin``
      - test-ldpc_cfg
      - 20261221
-     - not yet run
+     - killed by test-ldpc_cfg (test ldpc_cfg_first_access failed)
    * - M63
      - ``rtl/ldpc/kpd_ldpc_cfg.v``
      - 381
@@ -895,7 +941,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign s_apb_prdata  = (ack_reg && read_reg) ? 32'd0 : rdata_reg;``
      - test-ldpc_cfg
      - 20261221
-     - not yet run
+     - killed by test-ldpc_cfg (test ldpc_cfg_reset_values failed)
    * - M64
      - ``rtl/ldpc/kpd_ldpc_cfg_fifo.v``
      - 36
@@ -905,7 +951,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign level_after_pop = level_reg - {{(LEVEL_W - 1) {1'b1}}, do_pop};``
      - test-ldpc_cfg
      - 20261221
-     - not yet run
+     - killed by test-ldpc_cfg (assertion a_level_step)
    * - M65
      - ``rtl/ldpc/kpd_ldpc_job.v``
      - 224
@@ -915,7 +961,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``job_words_reg <= {JOB_WORDS_W{1'b1}};``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - equivalent: dv/mutants/M65.sby (miter ldpc_job_miter.sv), k-induction shows every output of kpd_ldpc_job equal from reset, with hqc_data compared while hqc_valid is asserted. Unmasked it differs from reset until the first job is taken, where the strict task fails as expected
    * - M66
      - ``rtl/ldpc/kpd_ldpc_job.v``
      - 255
@@ -925,7 +971,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign queue_hits[entry] = queue_valid[entry] && queue_tags[entry*TAG_W+:TAG_W] != pkt_tag;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M67
      - ``rtl/ldpc/kpd_ldpc_job.v``
      - 259
@@ -935,7 +981,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign own_tag   = pkt_tag != d_tag;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed, progress watchdog)
    * - M68
      - ``rtl/ldpc/kpd_ldpc_job.v``
      - 313
@@ -945,7 +991,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``rx_index_reg <= rx_index_reg - 1'b1;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (assertion a_rx_seq)
    * - M69
      - ``rtl/ldpc/kpd_ldpc_job.v``
      - 342
@@ -955,7 +1001,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``job_seq_reg <= {SEQ_W{1'b1}};``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - equivalent: dv/mutants/M69.sby (miter ldpc_job_miter.sv), k-induction shows every output of kpd_ldpc_job equal from reset, with rxc_data and outc_data compared while their valid is asserted. Unmasked they differ from reset until the first job pairs for a decode, where the strict task fails as expected
    * - M70
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 348
@@ -965,7 +1011,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``div_start    = 1'b0;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed, progress watchdog)
    * - M71
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 363
@@ -975,7 +1021,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``div_start = 1'b1;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed, progress watchdog)
    * - M72
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 440
@@ -985,7 +1031,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (d_combine && d_stored_len >= w_reg) begin``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M73
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 452
@@ -995,7 +1041,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``ST_STARTS: if (stream_reg != 3'd7) state_next = ST_DONE;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M74
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 497
@@ -1005,7 +1051,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``else if (b_reg >= 21'd640) kb_code_reg <= KB_10;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed) after a test was added for it
    * - M75
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 499
@@ -1015,7 +1061,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``else if (b_reg >= 21'd192) kb_code_reg <= KB_8;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M76
      - ``rtl/ldpc/kpd_ldpc_job_derive.v``
      - 559
@@ -1025,7 +1071,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (state_reg != ST_Q_WAIT && div_done) q_reg <= div_quotient;``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M77
      - ``rtl/ldpc/kpd_ldpc_job_div.v``
      - 46
@@ -1035,7 +1081,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign diff2   = {1'b0, partial} + {2'b00, d2_reg};``
      - test-ldpc_job
      - 20261221
-     - not yet run
+     - killed by test-ldpc_job (test ldpc_job_commands failed)
    * - M78
      - ``rtl/ldpc/kpd_ldpc_rx.v``
      - 640
@@ -1045,7 +1091,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``offer_core_reg <= core_free[0];``
      - test-ldpc_rx
      - 20261221
-     - not yet run
+     - killed by test-ldpc_rx (assertion a_no_second_cb)
    * - M79
      - ``rtl/ldpc/kpd_ldpc_rx_buffer.v``
      - 72
@@ -1055,7 +1101,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign bank_we[bank] = fill_en[bank] ? pass_wr_hit : fill_we[bank];``
      - test-ldpc_rx
      - 20261221
-     - not yet run
+     - killed by test-ldpc_rx (test ldpc_rx_random_1 failed)
    * - M80
      - ``rtl/ldpc/kpd_ldpc_rx_stream.v``
      - 88
@@ -1065,7 +1111,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``lanes_below[bit_index] = (bit_index <= count);``
      - test-ldpc_rx
      - 20261221
-     - not yet run
+     - killed by test-ldpc_rx (test ldpc_rx_random_1 failed)
    * - M81
      - ``rtl/ldpc/kpd_ldpc_harq_jobs.v``
      - 100
@@ -1075,7 +1121,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (done_take) done_seq_reg <= done_seq_reg + 1'b0;``
      - test-ldpc_harq
      - 20261221
-     - not yet run
+     - killed by test-ldpc_harq (assertion a_done_after_writes)
    * - M82
      - ``rtl/ldpc/kpd_ldpc_harq_read.v``
      - 231
@@ -1085,7 +1131,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``cursor_valid_reg <= 1'b1;``
      - test-ldpc_harq
      - 20261221
-     - not yet run
+     - killed by test-ldpc_harq (assertion a_ar_expected)
    * - M83
      - ``rtl/ldpc/kpd_ldpc_harq_read.v``
      - 413
@@ -1095,7 +1141,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``buffer_read_reg <= buffer_read_reg + 1'b0;``
      - test-ldpc_harq
      - 20261221
-     - not yet run
+     - killed by test-ldpc_harq (test retransmission_same_base_c1 failed)
    * - M84
      - ``rtl/ldpc/kpd_ldpc_harq_write.v``
      - 296
@@ -1105,7 +1151,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (rst_n) begin``
      - test-ldpc_harq
      - 20261221
-     - not yet run
+     - killed by test-ldpc_harq (test retransmission_same_base_c1 failed)
    * - M85
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 285
@@ -1115,7 +1161,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (hd_fin || drained) mode <= M_IDLE;``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - waived: not equivalent, but no output value changes. The mutant leaves DONE as soon as the pipeline has drained, one cycle before hd_fin is set, so cb_ready rises one cycle earlier after every CB. The hard decisions, hd_seq and hd_iters are final by then, as the LDPC specification (Hard decisions) asks before the next CB is taken, so no check drawn from the specification can tell the two apart. In the bench's 16 CBs and 220 random CBs the write pass always drained before hd_fin, so the earlier accept never meets a write of the old CB
    * - M86
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 324
@@ -1125,7 +1171,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``f2_valid <= 1'b1;``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - killed by test-ldpc_core (cycle watchdog)
    * - M87
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 417
@@ -1135,7 +1181,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``s1_fsel <= fwd_ws ? fwd_pws ? 2'd2 : 2'd0 : 2'd1;``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - killed by test-ldpc_core (test ldpc_core failed)
    * - M88
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 430
@@ -1145,7 +1191,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (s3_valid || s3_first && !s3_hd) s4_rv <= row_valid[s3_row];``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - waived: equivalent by reasoning, proof not attempted. The mutant also reloads s4_rv on later edges of a row and on bubbles that carry a first flag. At every valid read-pass edge in S4 both copies hold row_valid of that edge's row, because a row's bit is set only by its own C2V write, four cycles after its last edge, and the row is read again only after the other R - 1 rows. A two-copy miter would have to carry the APP, C2V and V2C memories of 384 lanes. A shadow of the mutated register in a copy of the core bench matched s4_rv on all 143,519 valid read-pass edges of the bench's 16 CBs and 220 random CBs
    * - M89
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 583
@@ -1155,7 +1201,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (rq_pop) rq_rd <= rq_rd - 2'd1;``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - killed by test-ldpc_core (assertion a_v2c_rd)
    * - M90
      - ``rtl/ldpc/kpd_ldpc_core.v``
      - 599
@@ -1165,7 +1211,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``if (!rst_n && accept) row_valid <= {NSLOT{1'b0}};``
      - test-ldpc_core
      - 20261221
-     - not yet run
+     - killed by test-ldpc_core (test ldpc_core failed)
    * - M91
      - ``rtl/ldpc/kpd_ldpc_out_issue.v``
      - 210
@@ -1175,4 +1221,4 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - ``assign data_room = data_used_reg <= DATA_LIMIT;``
      - test-ldpc_out
      - 20261221
-     - not yet run
+     - killed by test-ldpc_out (assertion a_beat_fifo_room)

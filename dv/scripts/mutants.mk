@@ -19,7 +19,7 @@ mutants-ci:
 # Equivalence proofs of surviving mutants. Every proof runs in its own folder
 # on copies, with the mutant made there by sed and checked before the run.
 MUTANT_PROOFS = $(MUTANT_BUILD)/proofs
-MUTANT_PROOF_IDS = M08 M19 M28 M36 M38 M42 M56 M57
+MUTANT_PROOF_IDS = M08 M19 M28 M36 M38 M42 M56 M57 M65 M69
 MUTANT_DIR = $(ROOT)/dv/mutants
 
 .PHONY: $(addprefix mutants-proof-,$(MUTANT_PROOF_IDS) M09)
@@ -146,3 +146,32 @@ mutants-proof-M57:
 	  $(ROOT)/rtl/ceq/kpd_ceq_eq.v > $(MUTANT_PROOFS)/M57/mutant.v
 	sed -n 444p $(MUTANT_PROOFS)/M57/mutant.v | grep -q "if (llr_full >= LLR_HIGH) llr_reg\[part\] <= LLR_HIGH\[LLR_W-1:0\];"
 	$(call sby_check,$(MUTANT_PROOFS)/M57,M57)
+
+# The LDPC decoder's proofs. M65 and M69 share the miter of the job unit,
+# which takes the derive stage, the divider and the lifting table along.
+LDPC_JOB_PROOF_RTL = $(addprefix $(ROOT)/rtl/ldpc/,kpd_ldpc_job_div.v kpd_ldpc_job_lift.v \
+                     kpd_ldpc_job_derive.v kpd_ldpc_job.v)
+
+define ldpc_job_proof
+	rm -rf $(MUTANT_PROOFS)/$(1)
+	mkdir -p $(MUTANT_PROOFS)/$(1)/ldpc/tables
+	cp $(ROOT)/rtl/ldpc/kpd_ldpc_defs.vh $(MUTANT_PROOFS)/$(1)/ldpc/
+	cp $(ROOT)/rtl/ldpc/tables/kpd_ldpc_lift_table.vh $(MUTANT_PROOFS)/$(1)/ldpc/tables/
+	cp $(LDPC_JOB_PROOF_RTL) $(MUTANT_DIR)/ldpc_job_miter.sv $(MUTANT_DIR)/$(1).sby $(MUTANT_PROOFS)/$(1)/
+endef
+
+mutants-proof-M65:
+	$(call ldpc_job_proof,M65)
+	sed -e "224s/job_words_reg <= {JOB_WORDS_W{1.b0}};/job_words_reg <= {JOB_WORDS_W{1'b1}};/" \
+	  -e 's/^module kpd_ldpc_job (/module kpd_ldpc_job_mutant (/' \
+	  $(ROOT)/rtl/ldpc/kpd_ldpc_job.v > $(MUTANT_PROOFS)/M65/mutant.v
+	sed -n 224p $(MUTANT_PROOFS)/M65/mutant.v | grep -q "job_words_reg <= {JOB_WORDS_W{1'b1}};"
+	$(call sby_check,$(MUTANT_PROOFS)/M65,M65)
+
+mutants-proof-M69:
+	$(call ldpc_job_proof,M69)
+	sed -e "342s/job_seq_reg <= {SEQ_W{1.b0}};/job_seq_reg <= {SEQ_W{1'b1}};/" \
+	  -e 's/^module kpd_ldpc_job (/module kpd_ldpc_job_mutant (/' \
+	  $(ROOT)/rtl/ldpc/kpd_ldpc_job.v > $(MUTANT_PROOFS)/M69/mutant.v
+	sed -n 342p $(MUTANT_PROOFS)/M69/mutant.v | grep -q "job_seq_reg <= {SEQ_W{1'b1}};"
+	$(call sby_check,$(MUTANT_PROOFS)/M69,M69)

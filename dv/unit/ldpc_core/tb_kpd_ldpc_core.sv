@@ -247,8 +247,13 @@ module tb_kpd_ldpc_core;
     $finish;
   end
 
-  initial begin
-    #(2 * 2000000);
+  // Cycle watchdog. The test's longest run (16 CBs, +hold=2500) takes about
+  // 43,000 cycles, and a CB may wait for its release up to hold cycles more.
+  initial begin : watchdog
+    integer limit;
+    if (!$value$plusargs("hold=%d", limit)) limit = 0;
+    limit = 200000 + MAXC * limit;
+    repeat (limit) @(posedge clk);
     $display("FAIL ldpc_core: timeout");
     $finish;
   end

@@ -287,6 +287,15 @@ def build_jobs(rng, count, stats):
         jobs.append(valid_desc(rng, bg=bg, tbs=largest, lbrm=0))
         jobs.append(valid_desc(rng, bg=bg, tbs=24, lbrm=0))
 
+    # B on and just above each Kb threshold of BG2
+    thresholds = 0
+    for b in (192, 200, 560, 568, 640, 648):
+        d = valid_desc(rng, bg=1, tbs=b - 16, lbrm=0)
+        if segment(d["TBS"], 1)["B"] == b:
+            jobs.append(d)
+            thresholds += 1
+    stats["Kb thresholds BG2"] = thresholds
+
     # LBRM with Ncb below N and at N
     for _ in range(12):
         d = valid_desc(rng)
