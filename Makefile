@@ -142,6 +142,10 @@ CHECK_SCRATCH_perf-ceq-load  := $(BUILD)/ceq_perf
 CHECK_SCRATCH_coverage       := $(BUILD)/coverage
 CHECK_SCRATCH_coverage-ceq   := $(BUILD)/ceq_coverage $(BUILD)/ceq_tb/cov_obj
 $(foreach unit,$(filter ceq_%,$(UNIT_TESTS)),$(eval CHECK_SCRATCH_test-$(unit) := $(BUILD)/$(unit)))
+$(foreach unit,$(filter ldpc_%,$(UNIT_TESTS)),$(eval CHECK_SCRATCH_test-$(unit) := $(BUILD)/$(unit)))
+CHECK_SCRATCH_perf-ldpc-decoder     := $(BUILD)/ldpc_core_perf
+CHECK_SCRATCH_test-ldpc-core-model  := $(BUILD)/ldpc_core_model
+CHECK_SCRATCH_perf-ldpc-load-retx   := $(BUILD)/ldpc_tb/obj
 
 # the equivalence checker's partitions of the largest mutant proof, about 800 MB
 CHECK_SCRATCH_DIRS_mutants-proofs := $(BUILD)/mutants/proofs/M28/M28/partitions \
