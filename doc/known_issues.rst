@@ -2,7 +2,8 @@ Known issues
 ============
 
 Every failing test, missed target, feature not yet built and known weakness
-is listed here, one row each. A row of kind ``test`` names a test that is
+is listed here, one row each. A row of kind ``feature`` is a feature or check
+not yet built. A row of kind ``test`` names a test that is
 expected to fail. The test summary reads those rows, so such a test is
 reported but does not fail the run.
 
@@ -64,3 +65,24 @@ reported but does not fail the run.
    * - read_rate_latency_100
      - test
      - The AXI master's unit test expects the stored words of one CB to reach rx at 0.95 words a cycle or more with a memory that answers after 100 cycles. It measures 792 words in 834 cycles, 0.9496 (``make test-ldpc_harq``). Eight bursts of 16 beats fill the 128-beat read buffer, a burst leaves the buffer only once its last beat is in (so that a burst with an error response can be turned into zeros), and each buffer slot is therefore held about 135 cycles. No budget of the block depends on this rate: the retransmission latency and load runs meet their limits (``make perf-ldpc-latency``, ``make perf-ldpc-load-retx``). A larger read buffer, or per-beat zeroing, would remove it.
+   * - ldpc-release-checks
+     - feature
+     - ``kpd_ldpc`` is at 0.1 and has not been through its release checks. In the committed RTL it has not been synthesized, laid out or proved equal to a netlist, it has no gate-level run, its coverage and proofs are not yet part of ``make check``, and its long random regression and accuracy run have not been recorded. Its unit, model, top-level, random, mutant and performance targets run in ``make check``.
+   * - ldpc-derivation-rate
+     - weakness
+     - The job unit derives a job in about 110 cycles with its one divider, so a stream of very small TBs is limited to about one job per 110 cycles. No budget covers it, and the derivation of job n + 1 overlaps the decoding of job n.
+   * - ldpc-missing-packet-limit
+     - weakness
+     - A packet whose job is not pushed waits with TREADY low, and the job FIFO holds eight jobs. If more than eight pushed jobs lose their packets in a row while the next packet belongs to a job that cannot be pushed yet, the input waits until software clears the block by reset. This follows from the pairing rules of the interface.
+   * - ldpc-all-zero-crc
+     - weakness
+     - The CRCs start from zero, as TS 38.212 section 5.1 defines them, so an all-zero TB passes both. A transmission with no systematic LLRs, or zero LLRs, decodes to zeros and reports a passing CRC. Software must not take a passing CRC of such a transmission as a decoded TB.
+   * - ldpc-et-drain
+     - weakness
+     - With early termination on, the core drains its pipeline at the end of every iteration before it judges the flags, about 15 to 40 cycles an iteration (``ldpc_schedule_report.txt``). No budget runs with early termination on.
+   * - ldpc-simulator-subset
+     - weakness
+     - ``make test-ldpc-top-sim`` runs the base, ``tb_`` and reset scenarios in the simulator. The corner-case and design-review scenarios run under Verilator only (``make test-ldpc-top``), because they took half an hour in the simulator on a loaded machine. All 40 passed once in the simulator.
+   * - ldpc-core-file-size
+     - weakness
+     - ``kpd_ldpc_core.v`` holds about 600 lines of logic, at the limit at which the house style splits a module.
