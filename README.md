@@ -69,7 +69,7 @@ make check
 installs py3gpp and NumPy first. It runs `make lint` (Verilator with `-Wall`
 and slang on the RTL) and `make elab` (the synthesis tool's design rules: no
 latch, combinational loop, undriven or multiply driven net), which must pass
-outright, both for the engine and for `kpd_ceq`, and then the targets of
+outright, for the engine, `kpd_ceq` and `kpd_ldpc`, and then the targets of
 five groups, `CHECK_JOBS` at a time (from the number of cores), longest
 first:
 
@@ -82,6 +82,12 @@ first:
   under Verilator and the simulator (`make test-ceq-top`,
   `make test-ceq-top-sim`), 20 random seeds (`make regress-ceq-ci`), the chain
   into the engine (`make test-ceq-chain`) and its performance targets;
+- the same for `kpd_ldpc`, also run by `make test`: its unit tests, the
+  table checks against py3gpp (`make test-ldpc-tables`), the model's
+  self-tests (`make test-ldpc-model`), the core against the model over every
+  lifting size (`make test-ldpc-core-model`), the top-level scenarios under
+  Verilator and the simulator (`make test-ldpc-top`, `make test-ldpc-top-sim`),
+  10 random seeds (`make regress-ldpc-ci`) and its performance targets;
 - `make coverage` and `make coverage-ceq`: line and branch coverage of each
   block's RTL with its test plan's cover points;
 - `make formal`, `make formal-sim`, `make formal-ceq` and `make formal-ceq-sim`:
@@ -110,6 +116,9 @@ The release checks run outside CI:
 | `make pnr-ceq`, `make equiv-ceq` | the same layout and equivalence for the units of `kpd_ceq` |
 | `make gls-ceq`, `make gls-ceq-sim`, `make gls-ceq-reset` | a top-level case of `kpd_ceq` on its synthesized netlist in two and four states, and its reset from unknown values |
 | `make regress-ceq-cov SEEDS=N` | N random seeds of `kpd_ceq` with coverage (`RCOV_REUSE=1` runs the last seeds again on changed RTL) |
+| `make model` | the protocol models of the LDPC decoder's HARQ order and CB pipeline (installs nothing; needs the `rumur` package) |
+| `make regress-ldpc SEEDS=N`, `make test-ldpc-top-long` | N random seeds of `kpd_ldpc`, and its largest TB (C = 152) |
+| `make ldpc-accuracy` | the LDPC decoder's bit-true model against a floating-point decoder of the same schedule, at 1 % BLER |
 | `make ceq-accuracy` | the fixed-point chain of `kpd_ceq` and the engine's decoder model against a floating-point estimator and list-8 decoder, at 1 % BLER |
 
 The commands of the synthesis, layout, simulation and equivalence tools are
@@ -266,3 +275,87 @@ Not run on the release RTL of the block:
   the last change to `kpd_ceq_in`.
 - `make gls-ceq` runs one case. All 36 directed scenarios passed on an
   earlier netlist of the block by hand, and were not run again.
+
+## LDPC decoder (kpd_ldpc)
+
+`kpd_ldpc` is the second companion block: a PDSCH LDPC decoder with HARQ
+soft combining. Software pushes one job per transport block over APB, the
+demapper sends the TB's LLRs as one packet tagged with the job, and the block
+sends the TB's bytes and one status beat per job. It undoes the bit
+interleaving and rate matching of every code block, adds the soft bits kept in
+memory from earlier transmissions behind its AXI4 master, writes the combined
+soft buffer back, and decodes with two layered normalized min-sum cores of 384
+lanes. It has its own top level (`kpd_ldpc_top`), file list
+(`rtl/kpd_ldpc.f`), registers and register header (`sw/kpd_ldpc_regs.h`), and
+can be used without the engine. Its VERSION register reads `0x00010000`
+(0.1): the block is built and checked, but has not been through its release
+checks (see below and `doc/known_issues.rst`).
+
+```
+ APB4 ─► kpd_ldpc_cfg (registers, job FIFO, counters) ─► irq
+              │ jobs
+              ▼
+         kpd_ldpc_job (parameters, one divider, pairing by tag, CB commands)
+              │ commands in CB order
+ LLR stream ─► kpd_ldpc_rx ──► CB buffers A, B ──► kpd_ldpc_core 0 ─┐
+ (32 x 8 bit)  (streams,          ▲      │         kpd_ldpc_core 1 ─┤ hard decisions, CB order
+               combining)         │      ▼                          ▼
+               m_axi ◄──► kpd_ldpc_harq (stored words in,   kpd_ldpc_out ─► TB bytes, status
+                                         combined words out)
+```
+
+Documents: `doc/ldpc_interface.rst` (ports, jobs and descriptor, packets and
+pairing by tag, status, byte order, soft-buffer layout with the stored-length
+formula and a worked example, registers, errors and the outcome where
+requests meet), `doc/ldpc_specification.rst` (the derivation, rate recovery,
+combining, decoder numerics, schedule, early termination, CRCs and the
+interfaces between the units, bit for bit), `doc/ldpc_testplan.rst`,
+`doc/ldpc_model_check.rst` (the protocol models), `doc/ldpc_accuracy.rst`,
+and the block's rows of `doc/design_review.rst`, `doc/mutants.rst` and
+`doc/known_issues.rst`.
+
+Features:
+
+- Jobs pushed over APB into an eight-entry FIFO, with MAX_ITER and the AXI
+  attributes copied at the push, descriptor checks and the derivation of
+  every TS 38.212 parameter (segmentation, lifting size, limited-buffer
+  rate matching, the E split, k0, the combined length and the rows decoded)
+  with one iterative divider, overlapped with the decoding of the job before.
+- Packets paired with jobs by tag, so a lost TLAST, a lost packet or an
+  orphan packet costs only the jobs involved, and a packet may come before
+  its push.
+- Rate recovery in the rate matcher's compressed order: Qm streams that
+  collect whole words, merged updates of one word, per-bank queues, exact
+  12-bit accumulation in two CB buffers of 16 banks, and the combining pass
+  with the stored soft bits and saturation to 8 bits.
+- AXI4 master with 16-beat bursts, eight reads outstanding against a
+  128-beat read buffer, and a read-after-write rule counted per job, so a
+  retransmission can be pushed right behind its own first transmission.
+- Two layered normalized min-sum cores of 384 lanes, one circulant a cycle,
+  any of the 51 lifting sizes of both base graphs, with rotated APP columns
+  and one cyclic shifter, compressed check-to-variable storage, a generated
+  schedule with separate read and write orders per row, a column scoreboard
+  with forwarding, early termination and a one-CB hard-decision buffer.
+- CB-order output with CRC24B per CB, the TB CRC (CRC24A or CRC16), the TB's
+  bytes on `m_axis_tb` and one status beat per job after its data and its
+  last write response.
+
+Measured results (each figure names the make target that measured it):
+
+| Figure | Result | Target | Target of `make` |
+|---|---|---|---|
+| Decoder, BG1, Zc = 384, K' = 8448, E = 16,896 (24 rows, 210 circulants an iteration), 8 iterations, ET off: first column load to the hard decisions | 1,962 cycles, 28 to 48 stall cycles an iteration, equal to the schedule generator's cycle model | 2,400 | `perf-ldpc-decoder` |
+| Load slot, four TBs of TBS 53,288 (C = 7, Zc = 352), new data: first LLR to the last status | 29,345 cycles | 33,750 | `perf-ldpc-load-new` |
+| The same slot as rv 2 retransmissions combining at full length (46 rows) | 44,914 cycles | 56,250 | `perf-ldpc-load-retx` |
+| One-CB TB (BG1, Zc = 384, E = 16,896), last LLR to its status, rv 0 and rv 2 at full length | 2,579 and 3,913 cycles | 3,600 and 4,400 | `perf-ldpc-latency` |
+| Input rate over a CB with 8,192 ≤ E ≤ Ncb' while a buffer is free, Qm 2, 4, 6 and 8; and with repetition | at least 0.996 beats a cycle; at least 0.926 with repetition | 0.95; 0.5 | `perf-ldpc-input` |
+| Core against the bit-true model, every lifting size of both graphs and the corner cases, noisy inputs | 233 CBs, every hard decision and iteration count equal | every CB | `test-ldpc-core-model` |
+| Top-level scenarios (base, error rows, design-review rows, corner cases), every byte, status, burst and memory word compared with the model | 40 passed under Verilator; the base, `tb_` and reset scenarios in the simulator | every scenario | `test-ldpc-top`, `test-ldpc-top-sim` |
+| Constrained-random seeds 1 to 10; seeds 1 to 80 | all pass | every seed | `regress-ldpc-ci`, `regress-ldpc` |
+| Mutants of the block (30 rows) | 26 killed, 2 proved equivalent, 2 waived with reasons (`doc/mutants.rst`) | every row killed or proved, at most 2 waived | `mutants-ci`, `mutants-proofs` |
+| Protocol models of the HARQ order and the CB pipeline | no error in either; the wrong rules and planted faults each found | no error | `model` |
+| Gap at 1 % BLER of the bit-true model to the floating-point decoder of the same schedule: BG1 rate 1/2, rate 0.9, BG2 rate 0.3, rv 0 + rv 2 of rate 0.9 | −0.046, 0.030, −0.058, −0.040 dB (`doc/ldpc_accuracy.rst`) | 0.25 dB | `ldpc-accuracy` |
+
+Not run on the block: synthesis, layout, equivalence and gate-level
+simulation, coverage and the proofs in `make check`, and a long random
+regression. `doc/known_issues.rst` lists them with the block's weaknesses.
