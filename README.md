@@ -116,7 +116,7 @@ The release checks run outside CI:
 | `make pnr-ceq`, `make equiv-ceq` | the same layout and equivalence for the units of `kpd_ceq` |
 | `make gls-ceq`, `make gls-ceq-sim`, `make gls-ceq-reset` | a top-level case of `kpd_ceq` on its synthesized netlist in two and four states, and its reset from unknown values |
 | `make regress-ceq-cov SEEDS=N` | N random seeds of `kpd_ceq` with coverage (`RCOV_REUSE=1` runs the last seeds again on changed RTL) |
-| `make model` | the protocol models of the LDPC decoder's HARQ order and CB pipeline (installs nothing; needs the `rumur` package) |
+| `make model` | the protocol models of the LDPC decoder's HARQ order and CB pipeline (needs Debian's `rumur` package) |
 | `make regress-ldpc SEEDS=N`, `make test-ldpc-top-long` | N random seeds of `kpd_ldpc`, and its largest TB (C = 152) |
 | `make ldpc-accuracy` | the LDPC decoder's bit-true model against a floating-point decoder of the same schedule, at 1 % BLER |
 | `make ceq-accuracy` | the fixed-point chain of `kpd_ceq` and the engine's decoder model against a floating-point estimator and list-8 decoder, at 1 % BLER |
