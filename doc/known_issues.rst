@@ -86,3 +86,15 @@ reported but does not fail the run.
    * - ldpc-core-file-size
      - weakness
      - ``kpd_ldpc_core.v`` holds about 600 lines of logic, at the limit at which the house style splits a module.
+   * - formal_ldpc_fault_rx_owner_core_0
+     - test
+     - A planted fault that hands a CB buffer to core 0 while core 0 owns the other buffer is not caught by the rx proof of ``make formal-ldpc``, because no buffer reaches its hand-off within the proof's 16 cycles. Its simulator twin catches it (``make formal-ldpc-sim``). The proof is not yet part of ``make check``.
+   * - formal_ldpc_fault_rx_hand_younger
+     - test
+     - The same for a fault that hands a younger CB's buffer over first: the hand-off lies past the depth of 16 cycles, and the simulator twin catches it.
+   * - formal_ldpc_fault_core_rotation_early
+     - test
+     - A fault that records a column's rotation one stage early is not caught by the core proof at depth 20, because within 22 cycles every read of a column after a write-pass write takes the forwarded value. The simulator twin catches it, and so does every decode test of the core.
+   * - formal_ldpc_fault_harq_buffer_overfill
+     - test
+     - A fault that lets harq's read buffer take more than 128 beats needs more than 128 beats of reads, far past the harq proof's depth of 14 cycles. The simulator twin catches it.
