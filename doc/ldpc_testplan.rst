@@ -451,3 +451,100 @@ Known gaps
 - ``dr_l11_reset_sinks`` places its second reset in the middle of a packet
   by timing alone (a gap of 8,000 cycles before the packet and 9,000 before
   the reset). Nothing checks that the reset lands there.
+
+Coverage
+--------
+
+The coverage target is not yet part of ``make check``, and it has not yet
+finished a run on the committed RTL, so this section gives no figures. An
+earlier run on a working copy with timing edits, whose benches were built at
+different RTL states, is not a measurement and is not quoted.
+
+``make coverage-ldpc`` builds the unit benches of ``kpd_ldpc_cfg``,
+``kpd_ldpc_job``, ``kpd_ldpc_rx``, ``kpd_ldpc_harq``, ``kpd_ldpc_out`` and
+``kpd_ldpc_core``, the core's model bench and the top-level testbench again
+with line, branch and cover-point coverage. Each unit bench runs the seeds or
+vectors of its own test target, the model bench runs the CI vectors, and the
+top-level testbench runs every directed scenario and random seeds 1 to 10.
+The data are then merged. Only files under ``rtl/ldpc`` count, the generated
+tables included, and the target fails below 90 % of the lines or of the
+branches, on a bench that fails, or on a cover point of the table below that
+was never hit. A bench whose only failures are listed in the known issues
+still counts. The harq bench is one, because it ends in ``$fatal`` on
+``read_rate_latency_100``, so its data are written from an exit callback
+(``dv/ldpc/cov/kpd_ldpc_cov_exit.sv``). Exclusions are listed in
+``dv/ldpc/cov/exclusions.txt``, each with its reason.
+
+The cover points are ``cover property`` statements in
+``dv/sva/kpd_ldpc_cover.sv``, bound into ``kpd_ldpc_top``, so only the
+top-level testbench can hit them. Several look inside the units by
+hierarchical name (the cores' modes, rx's buffer states and streams, harq's
+read cursor and write count, and the job unit's pairing), so a renamed
+signal there breaks the coverage build rather than the cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover points
+     - Event
+   * - ``ldpc_nl_1``, ``ldpc_nl_2``, ``ldpc_nl_3``, ``ldpc_nl_4``
+     - A job with NL 1, 2, 3 or 4 leaves the job FIFO.
+   * - ``ldpc_qm_2``, ``ldpc_qm_4``, ``ldpc_qm_6``, ``ldpc_qm_8``
+     - rx takes a CB command with each Qm.
+   * - ``ldpc_e_above_ncb``
+     - rx takes a CB with E > Ncb', whose streams repeat.
+   * - ``ldpc_two_e_values``
+     - A CB's E differs from that of the first CB of its TB.
+   * - ``ldpc_one_cb_crc16``, ``ldpc_one_cb_crc24a``
+     - out takes a TB of one CB with CRC16, and one with CRC24A.
+   * - ``ldpc_desc_error``
+     - out takes the command of a job with a descriptor error.
+   * - ``ldpc_packet_before_push``
+     - A beat waits at the front of the input while no job in the FIFO, in
+       the derivation or in the pairing carries its tag.
+   * - ``ldpc_packet_missing``, ``ldpc_packet_short``, ``ldpc_packet_long``
+     - A job closes as packet missing, and rx reports a short and a long
+       packet.
+   * - ``ldpc_cb_mid_beat``
+     - A CB's first segment starts at a lane other than 0.
+   * - ``ldpc_stream_wrap``
+     - A stream wraps from Ncb' − 1 to 0.
+   * - ``ldpc_buffers_full_stall``
+     - Both CB buffers hold a filled CB (past their fill) while a beat waits
+       at the input.
+   * - ``ldpc_rows_4``, ``ldpc_rows_all``
+     - A core takes a CB of 4 rows, and one of every row of its graph.
+   * - ``ldpc_et_early``
+     - ET stops a CB before MAX_ITER.
+   * - ``ldpc_max_iter_reached``
+     - A CB with ET set is still unsettled after MAX_ITER iterations.
+   * - ``ldpc_core_holds_result``
+     - A core holds its hard decisions while it decodes its next CB.
+   * - ``ldpc_cores_out_of_order``
+     - A core's hard decisions become valid while the other core still
+       decodes an older CB.
+   * - ``ldpc_read_raw_wait``
+     - harq's read cursor holds a burst that waits on the read-after-write
+       rule.
+   * - ``ldpc_read_buffer_full``
+     - A read burst waits for room in the 128-beat read buffer.
+   * - ``ldpc_status_writes_outstanding``
+     - A status beat is taken while write responses are outstanding.
+   * - ``ldpc_axi_read_error``, ``ldpc_axi_write_error``
+     - An error response on R and on B.
+   * - ``ldpc_tb_backpressure``, ``ldpc_sts_backpressure``
+     - The TB stream and the status stream are held by ``tready``.
+   * - ``ldpc_push_refused``
+     - A JOB_PUSH write ends in ``pslverr`` because the FIFO is full.
+
+``make regress-ldpc-cov SEEDS=N`` runs random seeds 1 to N (500 unless
+set) on the same coverage build, four at a time unless ``LDPC_RCOV_JOBS``
+says otherwise. Every output is checked against the model as in ``make
+regress-ldpc``, and the coverage of the seeds alone is reported with the
+exclusions and cover points above. The target also writes how often each
+main setting was drawn (BG, Qm, NL, C, rv, combining, errors and the step
+order) to ``build/ldpc_regress_cov/settings.txt``. The seeds run on a copy
+of the binary, and the RTL's difference from the last commit at the time of
+the build is kept next to it in ``rtl_state.txt``. The target is not part
+of CI.
