@@ -98,3 +98,6 @@ reported but does not fail the run.
    * - formal_ldpc_fault_harq_buffer_overfill
      - test
      - A fault that lets harq's read buffer take more than 128 beats needs more than 128 beats of reads, far past the harq proof's depth of 14 cycles. The simulator twin catches it.
+   * - ldpc-top-checkers
+     - weakness
+     - The top-level testbench of ``kpd_ldpc`` (``make test-ldpc-top``) does not bind the units' checkers of ``dv/sva``. They run in each unit's own bench, where the stimulus is drawn by the bench, and the top level checks every output, burst and memory word against the model, but an internal handshake rule broken only under top-level traffic would show as a wrong output, not as an assertion.
