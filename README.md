@@ -140,7 +140,7 @@ customer's target is in the third column.
 | The same gap to the project's own floating-point list-8 decoder | 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | 99.7 % (1,023 of 1,026), 99.8 % (1,057 of 1,059) | 90 % | `coverage` |
 | Constrained-random regression, seeds 1 to 500 | 500 passed, 0 failed | every seed passes | `regress` |
-| `make check`, the set that CI runs, engine and `kpd_ceq` together | 1,339 passed, 0 failed (the known failures of `doc/known_issues.rst` apart), in 31 minutes on an 8-core machine shared with other runs | every check passes | `check` |
+| `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,774 passed and 1 failed (the known failures of `doc/known_issues.rst` apart), in 64 minutes on an 8-core machine shared with synthesis and coverage runs. The failure was the equivalence proof of mutant M28, whose solver processes were stopped for lack of memory while a synthesis of the whole LDPC decoder ran beside it; run again alone on the same clone, it passed | every check passes | `check` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +16.2 ps; +5 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 70.5 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`) | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size) | every unit | `equiv` |
