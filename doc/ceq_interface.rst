@@ -266,7 +266,7 @@ ignored and answered with ``pslverr``.
      - IRQ_STATUS
      - W1C
      - Sticky event bits: [0] DROPPED, [1] FRAMING, [2] OVERLAP, [3] FLOOR
-       (the noise tracker was clamped to the floor), [4] COMMIT (a copy took
+       (a noise update was clamped to the floor), [4] COMMIT (a copy took
        effect).
    * - 0x014
      - IRQ_ENABLE
@@ -399,10 +399,10 @@ Requests that meet
    * - Requests
      - Outcome
    * - COMMIT write that completes in cycle ``t`` and the first beat of a run of the same cell, taken in cycle ``b``
-     - If ``t <= b`` and the run is at a slot boundary, the copy takes
-       effect before the run. If ``t > b``, the run uses the old settings
-       and the copy waits for the next slot boundary, or takes effect at once
-       if the cell has had no run.
+     - If ``t <= b`` and the run is at a slot boundary, or the cell has had
+       no run, the copy takes effect before the run. If ``t > b``, the run
+       uses the old settings and the copy waits for the next slot boundary,
+       or takes effect at once if the cell has had no run.
    * - Shadow write that completes in cycle ``t`` and a copy triggered by a first beat taken in cycle ``b``
      - The write is in the copy if ``t <= b``, otherwise it stays in the
        shadow bank for the next copy.
@@ -449,7 +449,7 @@ engine: whole REGs in PRB order, with ``tlast`` passed on.
        framing error), and the beat starts a new run.
    * - PRB already sent in this symbol of the cell
      - The copy is dropped with its noise samples, OVERLAP counts it.
-   * - Tracked noise variance below the floor
+   * - A noise update below the floor
      - Clamped to ``F``, IRQ_STATUS.FLOOR is set.
    * - LLR beyond -31 or 31
      - Saturated. SATURATED_LLRS counts it. No interrupt.

@@ -215,9 +215,9 @@ variance stays as it was. Otherwise::
 ``F = max(NOISE_FLOOR, 1)``. When ``next < F`` the update sets
 IRQ_STATUS.FLOOR. ``sum`` is 45 bits and ``count`` at most 3,296, so 12 bits.
 ``sigma2`` is 32 bits unsigned. The tracker of a cell starts from
-``max(NOISE_INIT, F)`` when a COMMIT copy enables the cell, and keeps its
-value over later copies, over CTRL.ENABLE and over a disable. After reset it
-is 0 and the cell is disabled.
+``max(NOISE_INIT, F)`` when a COMMIT copy enables the cell. This start never
+sets FLOOR. The tracker keeps its value over later copies, over CTRL.ENABLE
+and over a disable. After reset it is 0 and the cell is disabled.
 
 ``alpha`` is the cell's active value when the ``tlast`` beat is taken, after
 any copy that the beat triggers. A copy triggered by the cell's next run

@@ -153,10 +153,13 @@ in any order, but the REs of a REG must be sent in order, in one beat or in
 consecutive beats of the same cell. ``tlast`` closes the symbol of the
 beat's cell. Beats of different cells may be interleaved freely.
 
-A beat that continues a REG other than the one in progress, or that starts a
-REG at a non-zero ``re``, breaks REG continuity. The partial REG is dropped and
-``INPUT_FRAMING`` is raised. Only whole REGs are stored. A PRB of the window
-that never arrives reads as zero LLRs.
+REG continuity is checked per cell over the beats that a window takes. A
+beat breaks it when it starts or continues another REG while one is
+incomplete, or when it starts a REG at a non-zero ``re``. A ``tlast`` that
+leaves a REG incomplete breaks it too. Each breaking beat raises
+``INPUT_FRAMING`` once. The incomplete REG, and a REG started at a non-zero
+``re``, are dropped. Only whole REGs are stored. A PRB of the window that
+never arrives reads as zero LLRs.
 
 ``tready`` is held low only while the beat's cell has a tick whose first
 planning pass has not finished and no published window covers the beat, or
@@ -170,12 +173,17 @@ Slot tick
 A pulse on ``slot_tick[c]`` marks the start of slot ``slot_num[c]`` of frame
 ``slot_frame[c]`` for cell ``c`` and names its active BWP. The three fields are
 sampled with the pulse. A tick of a disabled cell, or while ``CTRL.ENABLE`` is
-clear or ``CTRL.DP_RESET`` is set, is ignored. Each cell has one pending tick.
-A second tick before the first has been taken by the planner raises
-``TICK_OVERRUN``. It replaces the first while that one still waits in the
-queue. If the first is already offered to the planner, both are planned.
-Setting ``CTRL.DP_RESET`` drops every pending tick. Ticks of several cells in the same cycle are planned
-together, which matters for cells in one band group.
+clear or ``CTRL.DP_RESET`` is set, is ignored. ``CTRL.ENABLE`` and
+``CELL_CFG.ENABLE`` are checked only at the tick. A tick that was not
+ignored is planned and decoded, even if either bit is cleared later.
+
+Each cell has one pending tick. A second tick before the first has been
+taken by the planner raises ``TICK_OVERRUN``. It replaces the first while
+that one still waits in the queue. If the first is already offered to the
+planner, both are planned. Whether the first is still waiting or already
+offered is not visible at the ports, so either outcome can occur. Setting
+``CTRL.DP_RESET`` drops every pending tick. Ticks of several cells in the
+same cycle are planned together, which matters for cells in one band group.
 
 Results
 -------
@@ -227,8 +235,9 @@ DCI size are zero.
      - Zero.
 
 Results leave in the order of their decodes. Decodes are issued occasion by
-occasion in the order the occasions become ready, and inside an occasion in
-list order (C-RNTI sizes first). The result stream follows the AXI4-Stream
+occasion in the order the occasions become ready. Inside an occasion, the
+C-RNTI-class list goes first, then the special-purpose list, each in the
+order its entries were written. The result stream follows the AXI4-Stream
 rules: once ``tvalid`` is high, the beat and ``tlast`` are held until taken.
 A full result queue stalls the decoders and then the scheduler, never the
 LLR input directly, and no result is lost.
@@ -304,7 +313,7 @@ Register accesses take no wait states.
    * - 0x008C
      - BUSY_CYCLES
      - RW
-     - Cycles with a decode in flight. A write loads the written value.
+     - Cycles with a decode in flight. It wraps at 2^32. A write loads the written value.
    * - 0x00C0 + 4i
      - ERR_COUNT[i]
      - RW
@@ -318,6 +327,9 @@ Register accesses take no wait states.
      - RO
      - Active bank, same layout. For debug.
 
+The planner reads M_MAX, C_MAX, N_CAP and N_CELLS when it starts mapping a
+cell's candidates (pass 2 in ``specification.rst``, section Planning).
+
 .. list-table:: Error causes
    :header-rows: 1
    :widths: 8 24 68
@@ -327,7 +339,7 @@ Register accesses take no wait states.
      - Raised when
    * - 0
      - TICK_OVERRUN
-     - A tick replaces a pending tick of the same cell.
+     - A second tick of a cell arrives before the planner has taken the first.
    * - 1
      - OCCASION_OVERFLOW
      - A window finds no free context, or a slot needs a fifth window.
@@ -357,7 +369,7 @@ Register accesses take no wait states.
      - A beat is dropped because no live window covers it.
    * - 10
      - INPUT_FRAMING
-     - A partial REG is dropped for broken continuity.
+     - A beat breaks REG continuity (one event per beat).
    * - 11
      - OVERBOOK_PCELL
      - The primary cell drops a USS set at the limits (overbooking).
@@ -487,7 +499,7 @@ Requests that meet
      - Waits (``pready`` low) until every pending copy has ended.
    * - APB read of the active bank while the planner reads it
      - The planner goes first. The APB read waits.
-   * - Two ticks of one cell before the first is planned
+   * - Two ticks of one cell before the planner has taken the first
      - TICK_OVERRUN. The second replaces the first, unless the first is already offered to the planner.
    * - APB read of the active bank and a COMMIT copy write
      - The planner's read goes first, then the APB read, then the copy.
@@ -498,7 +510,11 @@ Requests that meet
    * - A beat of a cell whose tick is still in its first planning pass
      - Held if no published window covers it, otherwise written.
    * - Beats for a window already closed, cancelled or of an older slot
-     - Dropped. Older slots and cancelled windows are dropped silently, the others raise INPUT_UNPLANNED.
+     - Dropped. Beats of a cancelled window or of an older slot are dropped
+       silently, even if their window has closed, and the others raise
+       INPUT_UNPLANNED. A slot is older when no live window of the cell has
+       it, it is one of the cell's last two slots in which a window has
+       closed, and a window of another slot is live or has closed since.
    * - A window cancelled while beats of its cell arrive
      - Beats taken at the LLR port in or after the cycle of the cancel find the window cancelled. Earlier beats are handled as before the cancel, including an early close of the cancelled window (INPUT_SHORT) by a beat of a later window. ``tready`` is never lowered by a cancel.
    * - A window cancelled while later windows of its cell are published
