@@ -394,7 +394,10 @@ then uses the new active bank. A cell with a pending COMMIT and no previous
 run is copied in the cycle after the COMMIT write. A first beat that is held
 at the input for its cell's update was still taken in cycle ``b``, so its
 run already counts, and a COMMIT written during the hold waits for the next
-slot boundary. The previous run is forgotten when CTRL.ENABLE is cleared and
+slot boundary. CTRL.ENABLE is judged at the same point. A CTRL write that
+completes in cycle ``b`` comes before the first beat, and a write during the
+hold does not change whether the run is processed. The previous run is
+forgotten when CTRL.ENABLE is cleared, a clear during the hold included, and
 when the cell is disabled in the active bank.
 
 An APB write to the shadow bank takes effect at the end of its access

@@ -18,7 +18,7 @@ module ceq_entry_miter (
 
   localparam CELLS = `KPD_CEQ_CELLS;
   localparam OUT_W = 2 + `KPD_CEQ_RE_TDATA_W + `KPD_CEQ_CELL_W + `KPD_CEQ_SLOT_W + `KPD_CEQ_SYM_W +
-      `KPD_CEQ_CORESET_W + `KPD_CEQ_PRB_W + `KPD_CEQ_GROUP_W + 6 + 3 * CELLS;
+      `KPD_CEQ_CORESET_W + `KPD_CEQ_PRB_W + `KPD_CEQ_GROUP_W + 7 + 3 * CELLS;
 
   // outputs of both copies
   wire gold_s_axis_re_tready;
@@ -37,6 +37,7 @@ module ceq_entry_miter (
   wire gold_s0_key_change;
   wire gold_s0_seq_ok;
   wire gold_s0_clear;
+  wire gold_s0_enable;
   wire [`KPD_CEQ_CELLS-1:0] gold_run_open;
   wire [`KPD_CEQ_CELLS-1:0] gold_update_pending;
   wire mutant_s_axis_re_tready;
@@ -55,6 +56,7 @@ module ceq_entry_miter (
   wire mutant_s0_key_change;
   wire mutant_s0_seq_ok;
   wire mutant_s0_clear;
+  wire mutant_s0_enable;
   wire [`KPD_CEQ_CELLS-1:0] mutant_run_open;
   wire [`KPD_CEQ_CELLS-1:0] mutant_update_pending;
 
@@ -75,6 +77,7 @@ module ceq_entry_miter (
     gold_s0_key_change,
     gold_s0_seq_ok,
     gold_s0_clear,
+    gold_s0_enable,
     gold_run_open,
     gold_update_pending
   };
@@ -96,6 +99,7 @@ module ceq_entry_miter (
     mutant_s0_key_change,
     mutant_s0_seq_ok,
     mutant_s0_clear,
+    mutant_s0_enable,
     mutant_run_open,
     mutant_update_pending
   };
@@ -130,6 +134,7 @@ module ceq_entry_miter (
       .s0_key_change   (gold_s0_key_change),
       .s0_seq_ok       (gold_s0_seq_ok),
       .s0_clear        (gold_s0_clear),
+      .s0_enable       (gold_s0_enable),
       .run_open        (gold_run_open),
       .update_pending  (gold_update_pending)
   );
@@ -163,6 +168,7 @@ module ceq_entry_miter (
       .s0_key_change   (mutant_s0_key_change),
       .s0_seq_ok       (mutant_s0_seq_ok),
       .s0_clear        (mutant_s0_clear),
+      .s0_enable       (mutant_s0_enable),
       .run_open        (mutant_run_open),
       .update_pending  (mutant_update_pending)
   );
@@ -188,6 +194,8 @@ module ceq_entry_miter (
       (u_gold.s0_key_change_reg == u_mutant.s0_key_change_reg) &&
       (u_gold.s0_seq_ok_reg == u_mutant.s0_seq_ok_reg) &&
       (u_gold.s0_clear_reg == u_mutant.s0_clear_reg) &&
+      (u_gold.s0_enable_reg == u_mutant.s0_enable_reg) &&
+      (u_gold.s0_kept_reg == u_mutant.s0_kept_reg) &&
       (u_gold.had_run_reg == u_mutant.had_run_reg) && (u_gold.credit_reg == u_mutant.credit_reg);
 
   reg cells_same;

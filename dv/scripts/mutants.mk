@@ -97,10 +97,10 @@ mutants-proof-M36:
 	mkdir -p $(MUTANT_PROOFS)/M36/ceq
 	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M36/ceq/
 	cp $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v $(MUTANT_DIR)/ceq_entry_miter.sv $(MUTANT_DIR)/M36.sby $(MUTANT_PROOFS)/M36/
-	sed -e "124s/last_group_reg   <= {GROUP_W{1.b0}};/last_group_reg   <= {GROUP_W{1'b1}};/" \
+	sed -e "127s/last_group_reg   <= {GROUP_W{1.b0}};/last_group_reg   <= {GROUP_W{1'b1}};/" \
 	  -e 's/^module kpd_ceq_in_entry (/module kpd_ceq_in_entry_mutant (/' \
 	  $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v > $(MUTANT_PROOFS)/M36/mutant.v
-	sed -n 124p $(MUTANT_PROOFS)/M36/mutant.v | grep -q "last_group_reg   <= {GROUP_W{1'b1}};"
+	sed -n 127p $(MUTANT_PROOFS)/M36/mutant.v | grep -q "last_group_reg   <= {GROUP_W{1'b1}};"
 	$(call sby_check,$(MUTANT_PROOFS)/M36,M36)
 
 mutants-proof-M38:
@@ -108,10 +108,10 @@ mutants-proof-M38:
 	mkdir -p $(MUTANT_PROOFS)/M38/ceq
 	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M38/ceq/
 	cp $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v $(MUTANT_DIR)/ceq_entry_miter.sv $(MUTANT_DIR)/M38.sby $(MUTANT_PROOFS)/M38/
-	sed -e "209s/prev_slot_reg\[cell_index\] <= {SLOT_W{1.b0}};/prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};/" \
+	sed -e "231s/prev_slot_reg\[cell_index\] <= {SLOT_W{1.b0}};/prev_slot_reg[cell_index] <= {SLOT_W{1'b1}};/" \
 	  -e 's/^module kpd_ceq_in_entry (/module kpd_ceq_in_entry_mutant (/' \
 	  $(ROOT)/rtl/ceq/kpd_ceq_in_entry.v > $(MUTANT_PROOFS)/M38/mutant.v
-	sed -n 209p $(MUTANT_PROOFS)/M38/mutant.v | grep -q "prev_slot_reg\[cell_index\] <= {SLOT_W{1'b1}};"
+	sed -n 231p $(MUTANT_PROOFS)/M38/mutant.v | grep -q "prev_slot_reg\[cell_index\] <= {SLOT_W{1'b1}};"
 	$(call sby_check,$(MUTANT_PROOFS)/M38,M38)
 
 mutants-proof-M42:

@@ -8,6 +8,7 @@ module kpd_ceq_in_checker (
     input wire                             s_axis_re_tready,
     input wire [  `KPD_CEQ_RE_TUSER_W-1:0] s_axis_re_tuser,
     input wire                             s_axis_re_tlast,
+    input wire                             ctrl_enable,
     input wire [       `KPD_CEQ_CELLS-1:0] commit_take,
     input wire [       `KPD_CEQ_CELLS-1:0] update_done,
     input wire [       `KPD_CEQ_CELLS-1:0] update_pending,
@@ -29,6 +30,9 @@ module kpd_ceq_in_checker (
     input wire                             first_go,
     input wire                             first_valid,
     input wire [      `KPD_CEQ_CELL_W-1:0] first_cell,
+    input wire                             first_settings,
+    input wire                             run_accept,
+    input wire [       `KPD_CEQ_CELLS-1:0] had_run,
     input wire                             ring_write,
     input wire [                      4:0] ring_wr_base,
     input wire [                      4:0] ring_rd_ptr,
@@ -175,6 +179,37 @@ module kpd_ceq_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       first_wait |-> first_valid && (update_pending[first_cell] || commit_take[first_cell]));
 
+  // CTRL.ENABLE of a run is the value in the cycle after its first beat was
+  // taken, however long the beat waits, and a clear since then forgets the run
+  reg  taken_reg;
+  reg  enable_reg;
+  reg  kept_reg;
+
+  wire beat_enable = taken_reg ? ctrl_enable : enable_reg;
+  wire beat_kept = ctrl_enable & (taken_reg | kept_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_reg  <= 1'b0;
+      enable_reg <= 1'b0;
+      kept_reg   <= 1'b0;
+    end else begin
+      taken_reg  <= take;
+      enable_reg <= beat_enable;
+      kept_reg   <= beat_kept;
+    end
+  end
+
+  a_enable_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) first_go |=> run_accept == $past(
+      beat_enable && first_settings
+  ));
+
+  a_enable_forgets :
+  assert property (@(posedge clk) disable iff (!rst_n) first_go && !beat_kept |=> !had_run[$past(
+      first_cell
+  )]);
+
   // update counts
   genvar count_cell;
   generate
@@ -203,6 +238,7 @@ bind kpd_ceq_in kpd_ceq_in_checker u_in_checker (
     .s_axis_re_tready(s_axis_re_tready),
     .s_axis_re_tuser (s_axis_re_tuser),
     .s_axis_re_tlast (s_axis_re_tlast),
+    .ctrl_enable     (ctrl_enable),
     .commit_take     (commit_take),
     .update_done     (update_done),
     .update_pending  (update_pending),
@@ -224,6 +260,9 @@ bind kpd_ceq_in kpd_ceq_in_checker u_in_checker (
     .first_go        (u_entry.s0_go & u_entry.s0_first_reg),
     .first_valid     (u_entry.s0_valid_reg & u_entry.s0_first_reg),
     .first_cell      (u_entry.s0_cell_reg),
+    .first_settings  (u_check.cfg_pick[`KPD_CEQ_C_ENABLE] & u_check.desc_pick[`KPD_CEQ_D_VALID]),
+    .run_accept      (u_check.r1_accept_reg),
+    .had_run         (u_entry.had_run_reg),
     .ring_write      (u_out.ring_write),
     .ring_wr_base    (u_out.wr_base),
     .ring_rd_ptr     (u_out.rd_ptr_reg),

@@ -87,6 +87,7 @@ module kpd_ceq_in (
   wire                           s0_key_change;
   wire                           s0_seq_ok;
   wire                           s0_clear;
+  wire                           s0_enable;
   wire [                    1:0] drop_credit;
 
   kpd_ceq_in_entry u_entry (
@@ -118,6 +119,7 @@ module kpd_ceq_in (
       .s0_key_change   (s0_key_change),
       .s0_seq_ok       (s0_seq_ok),
       .s0_clear        (s0_clear),
+      .s0_enable       (s0_enable),
       .run_open        (run_open),
       .update_pending  (update_pending)
   );
@@ -183,7 +185,7 @@ module kpd_ceq_in (
   kpd_ceq_in_check u_check (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctrl_enable   (ctrl_enable),
+      .s0_enable     (s0_enable),
       .cell_active   (cell_active),
       .desc_active   (desc_active),
       .scale_mant    (scale_mant),

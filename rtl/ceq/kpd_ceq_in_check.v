@@ -12,7 +12,7 @@
 module kpd_ceq_in_check (
     input  wire                                          clk,
     input  wire                                          rst_n,
-    input  wire                                          ctrl_enable,
+    input  wire                                          s0_enable,
     input  wire [`KPD_CEQ_CELLS*`KPD_CEQ_CELL_CFG_W-1:0] cell_active,
     input  wire [    `KPD_CEQ_DESCS*`KPD_CEQ_DESC_W-1:0] desc_active,
     input  wire [   `KPD_CEQ_CELLS*`KPD_CEQ_SCALE_W-1:0] scale_mant,
@@ -155,7 +155,7 @@ module kpd_ceq_in_check (
     if (!rst_n) begin
       r1_accept_reg <= 1'b0;
     end else if (s0_go && s0_first) begin
-      r1_accept_reg <= ctrl_enable & cfg_pick[`KPD_CEQ_C_ENABLE] & desc_pick[`KPD_CEQ_D_VALID];
+      r1_accept_reg <= s0_enable & cfg_pick[`KPD_CEQ_C_ENABLE] & desc_pick[`KPD_CEQ_D_VALID];
     end
   end
 

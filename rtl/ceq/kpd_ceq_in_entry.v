@@ -37,6 +37,7 @@ module kpd_ceq_in_entry (
     output wire                             s0_key_change,
     output wire                             s0_seq_ok,
     output wire                             s0_clear,
+    output wire                             s0_enable,
     output wire [       `KPD_CEQ_CELLS-1:0] run_open,
     output wire [       `KPD_CEQ_CELLS-1:0] update_pending
 );
@@ -90,6 +91,8 @@ module kpd_ceq_in_entry (
   reg s0_key_change_reg;
   reg s0_seq_ok_reg;
   reg s0_clear_reg;
+  reg s0_enable_reg;
+  reg s0_kept_reg;
 
   // per-cell bookkeeping
   reg [CELLS-1:0] had_run_reg;
@@ -173,6 +176,25 @@ module kpd_ceq_in_entry (
     end
   end
 
+  // CTRL.ENABLE of the beat's run
+  // We sample it in the cycle after the take, so that a write completing in
+  // the take's cycle comes first, and hold it while the beat waits. s0_kept
+  // says whether it has stayed set since, because a clear during the wait
+  // forgets the waiting run as the cell's previous run.
+  wire s0_kept = ctrl_enable & (s0_fresh_reg | s0_kept_reg);
+
+  assign s0_enable = s0_fresh_reg ? ctrl_enable : s0_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s0_enable_reg <= 1'b0;
+      s0_kept_reg   <= 1'b0;
+    end else begin
+      s0_enable_reg <= s0_enable;
+      s0_kept_reg   <= s0_kept;
+    end
+  end
+
   // COMMIT copies: at once for a cell without a previous run, else at the
   // first beat of a run whose slot differs from the previous run's
   wire             boundary = s0_valid_reg & s0_fresh_reg & s0_first_reg &
@@ -213,7 +235,7 @@ module kpd_ceq_in_entry (
       for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
         if (!ctrl_enable || !cell_enable[cell_index]) begin
           had_run_reg[cell_index] <= 1'b0;
-        end else if (s0_go && s0_first_reg && s0_cell_reg == cell_index[CELL_W-1:0]) begin
+        end else if (s0_go && s0_first_reg && s0_kept && s0_cell_reg == cell_index[CELL_W-1:0]) begin
           had_run_reg[cell_index]   <= 1'b1;
           prev_slot_reg[cell_index] <= s0_slot_reg;
         end

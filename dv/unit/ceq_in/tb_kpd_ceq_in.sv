@@ -181,6 +181,8 @@ module tb_kpd_ceq_in;
   longint                   last_due            [CELLS];
   // percent of cycles in which a cell's scale moves without an update
   int                       scale_churn = 5;
+  // percent of cycles in which CTRL.ENABLE flips
+  int                       enable_churn = 0;
 
   function automatic bit [DATA_W-1:0] random_data();
     bit [DATA_W-1:0] value;
@@ -215,6 +217,8 @@ module tb_kpd_ceq_in;
         commit_pending[c] = 1'b0;
       end
     end
+
+    if (enable_churn != 0 && $urandom_range(99) < enable_churn) ctrl_enable = !ctrl_enable;
 
     // beats, with gaps
     if (!presenting && stim_q.size() != 0 && $urandom_range(99) >= gap_percent) begin
@@ -295,10 +299,14 @@ module tb_kpd_ceq_in;
     longint          seen_cycle;
   } token_t;
 
+  // enable is CTRL.ENABLE in the cycle after the take, kept whether it has
+  // stayed set since then
   typedef struct {
     beat_t  beat;
     longint taken;
     bit     first;
+    bit     enable;
+    bit     kept;
   } taken_t;
 
   typedef struct {
@@ -373,6 +381,7 @@ module tb_kpd_ceq_in;
   int                     bundle_ends = 0;
   int                     queue_max = 0;
   int                     scale_moved = 0;
+  int                     enable_moves = 0;
   // grp_valid is a register, so it may still be high in the first reset cycle
   int                     reset_cycles = 0;
 
@@ -459,8 +468,8 @@ module tb_kpd_ceq_in;
     m_open = 1'b0;
   endfunction
 
-  // one beat at the cycle it leaves the input register
-  function automatic void process(beat_t b, longint now);
+  // one beat at the cycle it leaves the input register, with the run's CTRL.ENABLE
+  function automatic void process(beat_t b, bit run_enable, longint now);
     bit [DESC_W-1:0] desc;
     bit delivered = 1'b0;
     bit close = b.run_end | b.tlast;
@@ -483,7 +492,7 @@ module tb_kpd_ceq_in;
       map_slot[b.cell_no] = b.slot;
       map_symbol[b.cell_no] = b.symbol;
       desc = (b.coreset < 12) ? desc_act[(12*b.cell_no+b.coreset)*DESC_W+:DESC_W] : '0;
-      m_dropped = !(ctrl_enable && cell_enabled(b.cell_no) && desc[`KPD_CEQ_D_VALID]);
+      m_dropped = !(run_enable && cell_enabled(b.cell_no) && desc[`KPD_CEQ_D_VALID]);
       if (m_dropped) exp_dropped[b.cell_no]++;
       m_open        = 1'b1;
       m_broken      = 1'b0;
@@ -657,6 +666,19 @@ module tb_kpd_ceq_in;
       check(run_open[c] == (st_open && st_cell == c), $sformatf("run_open[%0d]", c));
     end
 
+    // A write that completes in the cycle of the take comes before the take,
+    // so a run sees CTRL.ENABLE as it is in the next cycle. A clear after that
+    // does not drop the run, but it forgets the run as the cell's previous run.
+    if (taken_q.size() != 0) begin
+      if (taken_q[0].taken == cycle - 1) begin
+        taken_q[0].enable = ctrl_enable;
+        taken_q[0].kept   = ctrl_enable;
+      end else begin
+        taken_q[0].kept = taken_q[0].kept && ctrl_enable;
+        if (taken_q[0].first && ctrl_enable != taken_q[0].enable) enable_moves++;
+      end
+    end
+
     // COMMIT copies
     check(taken_q.size() <= 1, "a beat taken while another waits");
     for (int c = 0; c < CELLS; c++) take[c] = commit_pending[c] && !had_run[c];
@@ -691,11 +713,11 @@ module tb_kpd_ceq_in;
     if (taken_q.size() != 0 && !waiting) begin
       taken_t head = taken_q.pop_front();
       int     c = head.beat.cell_no;
-      if (head.first && ctrl_enable && cell_enabled(c)) begin
+      if (head.first && head.kept && cell_enabled(c)) begin
         had_run[c]   = 1'b1;
         prev_slot[c] = head.beat.slot;
       end
-      process(head.beat, cycle);
+      process(head.beat, head.enable, cycle);
       if (head.beat.tlast) tlast_done[c] = 1'b1;
     end
 
@@ -711,9 +733,11 @@ module tb_kpd_ceq_in;
       taken_t entry;
       bit same = st_open && cur_beat.cell_no == st_cell && cur_beat.slot == st_slot &&
           cur_beat.symbol == st_symbol && cur_beat.coreset == st_coreset;
-      entry.beat  = cur_beat;
-      entry.taken = cycle;
-      entry.first = !same;
+      entry.beat   = cur_beat;
+      entry.taken  = cycle;
+      entry.first  = !same;
+      entry.enable = 1'b0;
+      entry.kept   = 1'b0;
       taken_q.push_back(entry);
       st_open    = !(cur_beat.run_end || cur_beat.tlast);
       st_cell    = cur_beat.cell_no;
@@ -1332,6 +1356,139 @@ module tb_kpd_ceq_in;
     finish_test("COMMIT at once, at a slot boundary, inside a run, after a disable");
   endtask
 
+  // Sends a run of cell c that closes its symbol and then the cell's next
+  // run, and returns `after` cycles past the take of the next run's first
+  // beat, which waits there for the noise update of the close.
+  task automatic hold_next_run(int c, int slot, int symbol, int prbs[$], int after);
+    int guard = 0;
+    send_run(c, slot, symbol, 0, prbs, 1'b1);
+    send_run(c, slot, symbol + 1, 0, prbs, 1'b1);
+    while (guard < 5000 && !(taken_q.size() != 0 && taken_q[0].first &&
+                             taken_q[0].beat.slot == 7'(slot) &&
+                             taken_q[0].beat.symbol == 4'(symbol + 1) &&
+                             cycle - taken_q[0].taken == after)) begin
+      step();
+      guard++;
+    end
+    check(guard < 5000, "first beat of the next run never taken");
+    check(requests[c] != 0, "first beat of the next run does not wait");
+  endtask
+
+  task automatic check_waiting(string what);
+    check(taken_q.size() != 0 && taken_q[0].first, {"first beat left before ", what});
+  endtask
+
+  // A COMMIT written now is taken at once when the cell has no previous run.
+  task automatic check_previous_run(int c, bit had, string what);
+    string wrong = had ? "COMMIT taken with a previous run" :
+        "COMMIT not taken at once without a previous run";
+    commit(c);
+    step(1);
+    check(commit_pending[c] == had, {what, ": ", wrong});
+  endtask
+
+  // CTRL.ENABLE written while the first beat of a run waits for its cell's
+  // noise update. The run is judged by the value in the cycle after its take
+  // (a write that completes in the take's cycle comes first), and a clear at
+  // any time after that forgets it as the cell's previous run.
+  task automatic t_enable_hold();
+    int prbs[$] = '{10, 11};
+    int saved_gap = gap_percent;
+    setup();
+    gap_percent = 0;
+    noise_min   = 30;
+    noise_max   = 40;
+
+    // cleared during the wait: processed, not kept as the previous run
+    hold_next_run(3, 50, 0, prbs, 2);
+    ctrl_enable = 1'b0;
+    step(1);
+    check_waiting("the clear");
+    wait_sent();
+    ctrl_enable = 1'b1;
+    step(1);
+    check_previous_run(3, 1'b0, "cleared during the wait");
+    wait_commits();
+
+    // cleared and set again during the wait: the same
+    hold_next_run(3, 51, 0, prbs, 2);
+    ctrl_enable = 1'b0;
+    step(2);
+    ctrl_enable = 1'b1;
+    step(1);
+    check_waiting("the set");
+    wait_sent();
+    check_previous_run(3, 1'b0, "cleared and set during the wait");
+    wait_commits();
+
+    // cleared by a write that completes in the take's cycle, set during the
+    // wait: dropped, and not the previous run
+    hold_next_run(3, 52, 0, prbs, 1);
+    ctrl_enable = 1'b0;
+    step(2);
+    ctrl_enable = 1'b1;
+    step(1);
+    check_waiting("the set");
+    wait_sent();
+    check_previous_run(3, 1'b0, "taken after a clear, set during the wait");
+    wait_commits();
+
+    // set by a write that completes in the take's cycle: processed and kept
+    // as the previous run, so the COMMIT waits for the next slot
+    ctrl_enable = 1'b0;
+    hold_next_run(3, 53, 0, prbs, 1);
+    ctrl_enable = 1'b1;
+    wait_sent();
+    check_previous_run(3, 1'b1, "taken after a set");
+    send_run(3, 53, 2, 0, prbs, 1'b1);
+    wait_sent();
+    check(commit_pending[3] == 1, "COMMIT taken without a slot boundary");
+    send_run(3, 54, 0, 0, prbs, 1'b1);
+    wait_sent();
+    check(commit_pending[3] == 0, "COMMIT not taken at the slot boundary");
+
+    // taken while clear, set during the wait: dropped, not the previous run
+    ctrl_enable = 1'b0;
+    hold_next_run(3, 55, 0, prbs, 2);
+    ctrl_enable = 1'b1;
+    step(1);
+    check_waiting("the set");
+    wait_sent();
+    check_previous_run(3, 1'b0, "taken while clear, set during the wait");
+
+    drain();
+    // dropped: the runs of slot 52 symbol 1, slot 53 symbol 0 and both of slot 55
+    check(got_dropped[3] == 4, $sformatf("cell 3 DROPPED %0d want 4", got_dropped[3]));
+    gap_percent = saved_gap;
+    noise_min   = 1;
+    noise_max   = 12;
+    finish_test("CTRL.ENABLE written while a first beat waits");
+  endtask
+
+  // CTRL.ENABLE flipping under random traffic, without COMMITs
+  task automatic t_enable_random();
+    int moves_before = enable_moves;
+    int moves;
+    setup();
+    random_config();
+    for (int c = 0; c < CELLS; c++) commit(c);
+    wait_commits();
+    noise_min    = 4;
+    noise_max    = 30;
+    enable_churn = 4;
+    random_traffic(60, 10, 110, 200, 1'b0);
+    wait_sent();
+    enable_churn = 0;
+    ctrl_enable  = 1'b1;
+    drain();
+    noise_min = 1;
+    noise_max = 12;
+    moves = enable_moves - moves_before;
+    check(moves > 50, $sformatf(
+          "CTRL.ENABLE moved in only %0d cycles of a waiting first beat", moves));
+    finish_test("CTRL.ENABLE flipping under random traffic");
+  endtask
+
   // A run keeps the scale of the cell as its first beat leaves the input
   // register. The first part is the short run at the end of a symbol whose
   // COMMIT copy is triggered by the next slot's first beat, the second moves
@@ -1452,7 +1609,7 @@ module tb_kpd_ceq_in;
   endtask
 
   task automatic random_traffic(int symbols, int error_percent, int first_slot,
-                                input int backlog = 200);
+                                input int backlog = 200, input bit commits = 1'b1);
     for (int s = 0; s < symbols; s++) begin
       int slot = first_slot + s / 3;
       int symbol = s % 3;
@@ -1471,7 +1628,7 @@ module tb_kpd_ceq_in;
         // copies: a run of the same cell and symbol again
         if ($urandom_range(9) == 0 && runs_left[c] != 0) random_run(c, slot, symbol, 1'b0, 0);
       end
-      if ($urandom_range(7) == 0) begin
+      if (commits && $urandom_range(7) == 0) begin
         int c = $urandom_range(CELLS - 1);
         set_desc(c, $urandom_range(11), make_desc(
                  1,
@@ -1573,11 +1730,15 @@ module tb_kpd_ceq_in;
     t_scale();
     t_reset();
     t_random(300);
+    t_enable_hold();
+    t_enable_random();
 
     $display("%0d tokens and %0d markers checked, %0d first-beat wait cycles, %0d COMMIT takes",
              tokens_checked, markers_checked, waits_seen, takes_seen);
     $display("%0d units ended at a bundle boundary inside a contiguous span", bundle_ends);
     $display("%0d tokens left while their cell's scale differed from the run's", scale_moved);
+    $display("%0d cycles of a waiting first beat with CTRL.ENABLE changed since its take",
+             enable_moves);
     $display("highest data ring level %0d of 16, release queue level %0d of 8", ring_max,
              queue_max);
     $display("longest close-to-last-token latency %0d cycles (limit %0d)", max_latency,
