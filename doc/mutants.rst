@@ -654,7 +654,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_in (test basic runs, both reference points failed)
    * - M35
      - ``rtl/ceq/kpd_ceq_in_entry.v``
-     - 107
+     - 110
      - ceq_in
      - data
      - ``wire in_key_change = open_reg & ~key_same;``
@@ -664,7 +664,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_in (assertion a_ring_room)
    * - M36
      - ``rtl/ceq/kpd_ceq_in_entry.v``
-     - 124
+     - 127
      - ceq_in
      - control
      - ``last_group_reg   <= {GROUP_W{1'b0}};``
@@ -674,7 +674,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - equivalent: dv/mutants/M36.sby (miter ceq_entry_miter.sv), k-induction shows every output of kpd_ceq_in_entry equal from reset, with last_group_reg equal whenever a run is open, and the strict task fails as expected
    * - M37
      - ``rtl/ceq/kpd_ceq_in_entry.v``
-     - 153
+     - 156
      - ceq_in
      - control
      - ``s0_valid_reg <= take_beat | (s0_valid_reg & ~s0_go);``
@@ -684,7 +684,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_in (assertion a_credit_range)
    * - M38
      - ``rtl/ceq/kpd_ceq_in_entry.v``
-     - 209
+     - 231
      - ceq_in
      - data
      - ``prev_slot_reg[cell_index] <= {SLOT_W{1'b0}};``
