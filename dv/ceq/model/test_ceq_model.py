@@ -278,6 +278,37 @@ def test_commit_slot_boundary():
     assert model.commit_at[0] is None
 
 
+def test_enable_at_first_beat():
+    """CTRL.ENABLE as the first beat is taken decides the run, however long the beat waits."""
+    model = configured_model()
+    send_prb(model, 100, 3, end_group=2, tlast_group=2, slot=2, symbol=0)
+    before = len(model.out)
+    send_prb(model, 103, 4, groups=(0,), slot=2, symbol=1)
+    model.apb_write(106, cm.REG_CTRL, 0)
+    send_prb(model, 150, 4, groups=(1, 2), end_group=2, tlast_group=2, slot=2, symbol=1)
+    assert model.dropped[0] == 0 and len(model.out) > before
+    assert [b.kind for b in model.out[before:]] == ["data"] * (len(model.out) - before)
+
+    # the clear forgot the run, so a COMMIT is copied at once
+    model.apb_write(200, cm.REG_COMMIT, 1)
+    model.apb_read(202, cm.REG_COMMIT)
+    assert model.commit_at[0] is None
+
+    # taken while clear and set during the wait: dropped, and not the cell's previous run
+    send_prb(model, 300, 5, groups=(0,), slot=2, symbol=2)
+    model.apb_write(303, cm.REG_CTRL, 1)
+    send_prb(model, 350, 5, groups=(1, 2), end_group=2, tlast_group=2, slot=2, symbol=2)
+    assert model.dropped[0] == 1 and not model.has_prev[0]
+
+    # a write completing in the cycle of the take comes first
+    model.apb_write(400, cm.REG_CTRL, 0)
+    send_prb(model, 400, 6, end_group=2, slot=2, symbol=3)
+    assert model.dropped[0] == 2
+    model.apb_write(500, cm.REG_CTRL, 1)
+    send_prb(model, 500, 6, end_group=2, slot=2, symbol=4)
+    assert model.dropped[0] == 2 and model.has_prev[0]
+
+
 def test_float_model_agrees():
     """The float estimator gives the same hard decisions as the fixed model at high SNR."""
     rng = np.random.default_rng(9)
@@ -368,6 +399,8 @@ def test_checker_catches():
         ok, _ = check_lines(lines, meta)
         assert not ok, "the checker passed a trace with a %s" % name
 
+    held_write_faults()
+
     ins = [i for i, line in enumerate(trace) if line.startswith("IN")]
     cycle = int(trace[ins[10]].split()[1])
     stalled = trace[:ins[10]] + ["SI %d %d" % (cycle - 3, cycle - 1)] + trace[ins[10]:]
@@ -375,9 +408,49 @@ def test_checker_catches():
     assert not ok and any("throughput" in f for f in failures), failures
 
 
+def held_write_faults():
+    """The held-write check fails when a write is off its offset or outside the hold."""
+    run = [{"coreset": 1, "prbs": {"count": 2}}]
+    steps = [{"op": "cell", "cell": 0, "antennas": 2, "llr_scale": 96, "noise_init": 0xC0000},
+             {"op": "desc", "cell": 0, "coreset": 1, "W": 3, "nid": 9, "groups": {"count": 4}},
+             {"op": "commit", "cells": [0]}, {"op": "ctrl", "enable": 1}, {"op": "quiesce"},
+             {"op": "held_write", "writes": [[cm.REG_IRQ_ENABLE, 1, 3]],
+              "symbol": {"cell": 0, "slot": 1, "symbol": 0, "runs": run},
+              "next": {"cell": 0, "slot": 1, "symbol": 1, "runs": run}}]
+    trace, meta = ideal_case(steps)
+    ok, failures = check_lines(trace, meta)
+    assert ok, failures
+    item = meta["held_writes"][0]
+    ins = [i for i, line in enumerate(trace) if line.startswith("IN")]
+    writes = [i for i, line in enumerate(trace) if line.startswith(("AW", "AR"))]
+    taken = int(trace[ins[item["beat"]]].split()[1])
+    behind = ins[item["beat"] + 1]
+
+    # the ideal trace never holds a beat
+    ok, failures = check_lines(trace, meta, timing=True)
+    assert not ok and any("outside the hold" in f for f in failures), failures
+
+    # a hold of one cycle, over before the write
+    words = trace[behind].split()
+    words[1] = str(taken + 2)
+    short = (trace[:behind] + ["SI %d %d" % (taken + 1, taken + 1), " ".join(words)]
+             + trace[behind + 1:])
+    ok, failures = check_lines(short, meta, timing=True)
+    assert not ok and any("outside the hold" in f for f in failures), failures
+
+    # the write one cycle late
+    index = writes[item["writes"][0]["apb"]]
+    words = trace[index].split()
+    words[1] = str(int(words[1]) + 1)
+    late = trace[:index] + [" ".join(words)] + trace[index + 1:]
+    ok, failures = check_lines(late, meta)
+    assert not ok and any("the test needs 3" in f for f in failures), failures
+
+
 TESTS = [test_c_init_hand, test_dmrs_against_nrprbs, test_demapper_signs, test_estimate_hand,
          test_scale_hand, test_tracker_hand, test_registers, test_packing_hand,
-         test_framing_and_markers, test_commit_slot_boundary, test_float_model_agrees,
+         test_framing_and_markers, test_commit_slot_boundary, test_enable_at_first_beat,
+         test_float_model_agrees,
          test_checker_catches]
 
 

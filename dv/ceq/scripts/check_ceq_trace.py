@@ -313,6 +313,52 @@ class Checker:
                           "in cycle %d (offset %d, the test needs %d)"
                           % (t, b, t - b, item["offset"]))
 
+    def held_writes(self):
+        """Writes of a held_write step complete where the scenario placed them.
+
+        The held first beat must be taken in the cycle after its cell's tlast
+        beat, and every write at its offset from that take. A write after the
+        take must also complete while s_axis_re_tready is low for the beat
+        behind the held one, which is the hold.
+        """
+        for item in self.meta.get("held_writes", []):
+            first = item["beat"]
+            if first < 1 or first + 1 >= len(self.in_cycles):
+                self.fail("held write: beats %d and %d missing from the trace" % (first, first + 1))
+                continue
+            taken = self.in_cycles[first]
+            cell = self.in_tusers[first] & 3
+            if (taken - 1, cell) not in self.tlasts or self.in_cycles[first - 1] != taken - 1:
+                self.fail("held write: the first beat taken in cycle %d does not follow a tlast "
+                          "beat of cell %d in the cycle before" % (taken, cell))
+                continue
+            hold = next(((start, end) for start, end in self.trace.input_stalls
+                         if start == taken + 1), None)
+            if hold is not None and self.in_cycles[first + 1] != hold[1] + 1:
+                hold = None
+            for write in item["writes"]:
+                if write["apb"] >= len(self.apb_cycles):
+                    self.fail("held write: APB access %d missing from the trace" % write["apb"])
+                    continue
+                done = self.apb_cycles[write["apb"]]
+                if done - taken != write["at"]:
+                    self.fail("held write: APB access %d completed in cycle %d and the first beat "
+                              "was taken in cycle %d (offset %d, the test needs %d)"
+                              % (write["apb"], done, taken, done - taken, write["at"]))
+                    continue
+                if write["at"] < 1 or not self.timing:
+                    continue
+                if hold is None or done > hold[1]:
+                    self.fail("held write: APB access %d completed in cycle %d, outside the hold "
+                              "of the first beat of cell %d taken in cycle %d (s_axis_re_tready "
+                              "low for the next beat: %s)"
+                              % (write["apb"], done, cell, taken,
+                                 "cycles %d to %d" % hold if hold else "never"))
+                    continue
+                self.notes.append("held write: APB access %d completed in cycle %d, inside the "
+                                  "hold of cycles %d to %d after the take in cycle %d"
+                                  % (write["apb"], done, hold[0], hold[1], taken))
+
     def full_scale(self):
         """Noise-free cases: every LLR at +-31 with the sign of the transmitted bit."""
         if not self.meta.get("full_scale"):
@@ -370,6 +416,7 @@ class Checker:
         self.check_outputs(segments)
         self.throughput()
         self.alignment()
+        self.held_writes()
         self.first_beat_wait()
         self.full_scale()
         return not self.failures

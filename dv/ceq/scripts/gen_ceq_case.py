@@ -225,7 +225,7 @@ class Builder:
         self.descs = {}
         self.meta = {"name": self.name, "description": scenario.get("description", ""),
                      "checks": scenario.get("checks", {}), "align": [], "full_scale": [],
-                     "backpressure": False, "max_cycles": 0}
+                     "held_writes": [], "backpressure": False, "max_cycles": 0}
         self.beats = 0
 
     # configuration
@@ -377,6 +377,41 @@ class Builder:
         self.send(beats[1:], 0)
         self.meta["align"].append({"apb": apb, "beat": first, "offset": offset})
 
+    def step_held_write(self, s):
+        """APB writes placed around the first beat of the symbol right after a tlast.
+
+        s["symbol"] ends with tlast and starts its cell's noise update, and the
+        first beat of s["next"] is taken in the cycle after it. Each write
+        [addr, data, at] completes at cycles after that take: below 0 before
+        it, 0 in the same cycle, 1 or more while the beat is held.
+        """
+        self.stim.quiesce()
+        self.stim.barrier()
+        closing = self.symbol_beats(s["symbol"])
+        held = self.symbol_beats(s["next"])
+        if not closing or len(held) < 2 or s["symbol"]["cell"] != s["next"]["cell"]:
+            raise ValueError("held_write needs a closing symbol and a held run of two beats "
+                             "of the same cell")
+
+        # the first closing beat is taken when the barrier opens, one beat a cycle after it
+        writes = []
+        previous = None
+        for addr, data, at in s["writes"]:
+            if previous is None:
+                idle = len(closing) + at - 1
+            else:
+                idle = at - previous - 2
+            if idle < 0:
+                raise ValueError("held_write: a write at %d cannot be placed" % at)
+            self.stim.apb_idle(idle)
+            writes.append({"apb": self.stim.apb_write(addr, data), "at": at})
+            previous = at
+
+        self.send(closing, 0)
+        first = self.stim.beat_count
+        self.send(held, 0)
+        self.meta["held_writes"].append({"beat": first, "writes": writes})
+
     def build(self):
         st = self.stim
         for s in self.scenario["steps"]:
@@ -433,6 +468,8 @@ class Builder:
                     st.apb_write(addr, data)
             elif op == "sync_commit":
                 self.step_sync_commit(s)
+            elif op == "held_write":
+                self.step_held_write(s)
             elif op == "full_scale":
                 self.meta["full_scale"].append(s["cells"])
             else:
