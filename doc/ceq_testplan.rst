@@ -17,6 +17,12 @@ static multipath response per antenna) and a per-bundle or per-block
 precoder phase. Every scenario runs under Verilator (``make test-ceq-top``)
 and under the simulator (``make test-ceq-top-sim``).
 
+Some scenarios time APB writes against the first beat of a symbol that is
+taken right after its cell's ``tlast`` beat. Each such write must complete at
+its stated offset from that beat, and a write placed after the beat must also
+complete while the beat waits for the noise update (``s_axis_re_tready`` low
+for the beat behind it), or the scenario fails.
+
 Coverage
 --------
 
@@ -45,6 +51,12 @@ Input and framing
    * - Dropped runs (disabled cell, invalid descriptor, CTRL.ENABLE clear)
      - ``ceq_in/*``, top ``err_dropped``
      - ``ceq_dropped_run``
+   * - CTRL.ENABLE cleared while the first beat of a run waits for its cell's noise update (the run is processed, and a COMMIT that follows is copied at once)
+     - top ``enable_clear_during_hold``
+     -
+   * - CTRL.ENABLE set while the first beat of a run waits for its cell's noise update (the run is dropped)
+     - top ``enable_set_during_hold``
+     -
    * - Framing errors and key changes
      - ``ceq_in/*``, top ``err_group``, ``err_prb``, ``err_run_end``, ``err_key_change``, ``c4_missing_group``
      - ``ceq_framing``
