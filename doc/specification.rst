@@ -263,7 +263,10 @@ takes its own window out.
 
 A beat that no published window of its cell covers is held while the
 cell's tick is pending or in pass 1, and otherwise dropped (INPUT_UNPLANNED).
-Beats for a cancelled window or an older slot are dropped silently. During
+Beats for a cancelled window or an older slot are dropped silently. A cell
+remembers the cancelled windows of the last two slots in which one of its
+windows was cancelled, so a beat for a window cancelled in an earlier slot
+is silent only if its slot is older. During
 a hold such a beat is held like any other, because slot numbers repeat every
 frame, and it is dropped silently only if no published window covers it once
 the hold ends. Slot numbers cannot be ordered across a frame wrap without

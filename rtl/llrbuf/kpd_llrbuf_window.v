@@ -3,9 +3,9 @@
 // Every context of the cell has its own entry, so a publish never waits for
 // another window and a cancel simply clears its entry. An age matrix keeps
 // the publish order, and the head, the open window, is the oldest valid
-// entry. The cell also remembers the symbols of its cancelled windows and its
-// last two retired slots, which lets late beats for them be dropped without
-// an error.
+// entry. The cell also remembers the cancelled symbols of its last two slots
+// with a cancel, and its last two retired slots, which lets late beats for
+// them be dropped without an error.
 `include "kpd_defs.vh"
 
 module kpd_llrbuf_window (
@@ -33,6 +33,7 @@ module kpd_llrbuf_window (
 
   localparam ENTRIES = `KPD_CTX_PER_CELL;
   localparam SYMS = 14;
+  localparam RECORDS = 2;
 
   reg     [    ENTRIES-1:0] valid_reg;
   reg     [`KPD_SLOT_W-1:0] slot_reg          [0:ENTRIES-1];
@@ -41,10 +42,11 @@ module kpd_llrbuf_window (
   // older_reg[i] has bit j set when entry j was published before entry i
   reg     [    ENTRIES-1:0] older_reg         [0:ENTRIES-1];
 
-  // cancelled symbols of one slot
-  reg                       record_valid_reg;
-  reg     [`KPD_SLOT_W-1:0] record_slot_reg;
-  reg     [       SYMS-1:0] record_mask_reg;
+  // cancelled symbols, one record per slot
+  reg     [    RECORDS-1:0] record_valid_reg;
+  reg     [`KPD_SLOT_W-1:0] record_slot_reg   [0:RECORDS-1];
+  reg     [       SYMS-1:0] record_mask_reg   [0:RECORDS-1];
+  reg                       record_newest_reg;
 
   // last two distinct retired slots, and a pop still to be entered
   reg                       recent_valid_reg;
@@ -71,7 +73,9 @@ module kpd_llrbuf_window (
   wire    [ `KPD_SYM_W-1:0] cancel_last;
   reg     [       SYMS-1:0] cancel_mask;
   wire                      cancel_any;
-  wire                      record_hit;
+  wire    [    RECORDS-1:0] record_hit;
+  wire    [    RECORDS-1:0] record_match;
+  wire    [    RECORDS-1:0] record_write;
   wire                      older_hit;
   wire    [       SYMS-1:0] beat_sym_bit;
   integer                   index;
@@ -105,20 +109,25 @@ module kpd_llrbuf_window (
   end
 
   // beat against the head and the later windows
-  assign head_cancel = |(cancel_hit & head_onehot);
+  assign head_cancel  = |(cancel_hit & head_onehot);
   assign beat_in_head = |(entry_covers & head_onehot);
   assign beat_at_last = |(entry_at_last & head_onehot);
-  assign beat_later = |(entry_covers & ~head_onehot) | |(entry_past & head_onehot);
+  assign beat_later   = |(entry_covers & ~head_onehot) | |(entry_past & head_onehot);
 
   // silent drops
   assign beat_sym_bit = {{(SYMS - 1) {1'b0}}, 1'b1} << beat_sym;
-  assign record_hit = record_valid_reg & (record_slot_reg == beat_slot) &
-      |(record_mask_reg & beat_sym_bit);
+  genvar record;
+  generate
+    for (record = 0; record < RECORDS; record = record + 1) begin : g_record_hit
+      assign record_hit[record] = record_valid_reg[record] &
+          (record_slot_reg[record] == beat_slot) & |(record_mask_reg[record] & beat_sym_bit);
+    end
+  endgenerate
   assign older_hit = (seen_older_valid & (seen_older_slot == beat_slot) &
                       ~(head_valid & (head_slot == beat_slot))) |
                      (seen_recent_valid & (seen_recent_slot == beat_slot) &
                       head_valid & (head_slot != beat_slot));
-  assign beat_silent = record_hit | older_hit;
+  assign beat_silent = |record_hit | older_hit;
 
   // cancelled entry fields
   assign cancel_any = |cancel_hit;
@@ -169,20 +178,52 @@ module kpd_llrbuf_window (
     end
   endgenerate
 
-  // cancel record
+  // cancel records
+  // A cancel joins the record of its own slot, or else replaces the record
+  // that was written less recently than record_newest_reg. Cancels come in
+  // slot order, so the two newest slots with a cancel are kept. The reset
+  // value 1 sends the first cancel to record 0.
+  // The slot compares run on the entries, ahead of the cancel, because the
+  // cancel context arrives late from its port and must only pick a result.
+  generate
+    for (record = 0; record < RECORDS; record = record + 1) begin : g_record_match
+      wire [ENTRIES-1:0] entry_in_record;
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
+        assign entry_in_record[entry] = (slot_reg[entry] == record_slot_reg[record]);
+      end
+      assign record_match[record] = record_valid_reg[record] & |(cancel_hit & entry_in_record);
+    end
+  endgenerate
+
+  assign record_write[0] = record_match[0] | (~record_match[1] & record_newest_reg);
+  assign record_write[1] = record_match[1] | (~record_match[0] & ~record_newest_reg);
+
+  generate
+    for (record = 0; record < RECORDS; record = record + 1) begin : g_record
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_valid_reg[record] <= 1'b0;
+          record_slot_reg[record]  <= {`KPD_SLOT_W{1'b0}};
+          record_mask_reg[record]  <= {SYMS{1'b0}};
+        end else if (cancel_any & record_write[record]) begin
+          record_valid_reg[record] <= 1'b1;
+          record_slot_reg[record]  <= cancel_slot;
+          if (record_match[record]) begin
+            record_mask_reg[record] <= record_mask_reg[record] | cancel_mask;
+          end else begin
+            record_mask_reg[record] <= cancel_mask;
+          end
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      record_valid_reg <= 1'b0;
-      record_slot_reg  <= {`KPD_SLOT_W{1'b0}};
-      record_mask_reg  <= {SYMS{1'b0}};
+      record_newest_reg <= 1'b1;
     end else if (cancel_any) begin
-      record_valid_reg <= 1'b1;
-      record_slot_reg  <= cancel_slot;
-      if (record_valid_reg & (record_slot_reg == cancel_slot)) begin
-        record_mask_reg <= record_mask_reg | cancel_mask;
-      end else begin
-        record_mask_reg <= cancel_mask;
-      end
+      record_newest_reg <= record_write[1];
     end
   end
 

@@ -167,7 +167,9 @@ module tb_llrbuf;
   bit         m_used      [32];
   bit         m_cancelled [32];
   bit [107:0] m_rows      [int];
-  bit         m_cset      [int];
+  // cancelled symbols of the two slots with the latest cancels, newest last
+  int         m_rec_slot  [4][$];
+  bit [13:0]  m_rec_mask  [4][$];
   int         m_retired   [4][$];
   int         m_short, m_unplanned, m_framing;
   // partial REG per cell
@@ -183,6 +185,8 @@ module tb_llrbuf;
     for (int c = 0; c < 4; c++) begin
       m_win[c].delete();
       m_retired[c].delete();
+      m_rec_slot[c].delete();
+      m_rec_mask[c].delete();
       p_valid[c] = 0;
     end
     for (int k = 0; k < 32; k++) begin
@@ -193,7 +197,6 @@ module tb_llrbuf;
       m_cancelled[k] = 0;
     end
     m_rows.delete();
-    m_cset.delete();
     m_short = 0;
     m_unplanned = 0;
     m_framing = 0;
@@ -219,14 +222,39 @@ module tb_llrbuf;
     void'(m_win[cell_no].pop_front());
   endfunction
 
+  function automatic void model_record(int cell_no, win_t w);
+    bit [13:0] mask;
+    mask = '0;
+    for (int s = w.first; s <= w.last; s++) mask[s] = 1;
+    foreach (m_rec_slot[cell_no][i]) begin
+      if (m_rec_slot[cell_no][i] == w.slot) begin
+        mask |= m_rec_mask[cell_no][i];
+        m_rec_slot[cell_no].delete(i);
+        m_rec_mask[cell_no].delete(i);
+        break;
+      end
+    end
+    m_rec_slot[cell_no].push_back(w.slot);
+    m_rec_mask[cell_no].push_back(mask);
+    if (m_rec_slot[cell_no].size() > 2) begin
+      void'(m_rec_slot[cell_no].pop_front());
+      void'(m_rec_mask[cell_no].pop_front());
+    end
+  endfunction
+
+  function automatic bit model_recorded(int cell_no, int slot, int sym);
+    foreach (m_rec_slot[cell_no][i])
+      if (m_rec_slot[cell_no][i] == slot && m_rec_mask[cell_no][i][sym]) return 1;
+    return 0;
+  endfunction
+
   function automatic void model_cancel(int cell_no, int ctx);
     int key;
     key = cell_no * 8 + ctx;
     m_cancelled[key] = 1;
     for (int i = 0; i < m_win[cell_no].size(); i++) begin
       if (m_win[cell_no][i].ctx == ctx) begin
-        for (int s = m_win[cell_no][i].first; s <= m_win[cell_no][i].last; s++)
-          m_cset[cell_no * 4096 + m_win[cell_no][i].slot * 16 + s] = 1;
+        model_record(cell_no, m_win[cell_no][i]);
         m_win[cell_no].delete(i);
         break;
       end
@@ -330,7 +358,7 @@ module tb_llrbuf;
         continue;
       end
       if (hold_cells[c]) return 0;
-      if (m_cset.exists(c * 4096 + b.slot * 16 + b.sym) || model_older(c, b.slot)) return 1;
+      if (model_recorded(c, b.slot, b.sym) || model_older(c, b.slot)) return 1;
       m_unplanned++;
       return 1;
     end
@@ -1173,6 +1201,85 @@ module tb_llrbuf;
     finish_test("cancel_meets_beat");
   endtask
 
+  // Slots 80 and 81 each cancel their window of symbols 0 to 1 before any
+  // input, and the window at symbol 6 stays. The late beats of both cancelled
+  // windows come in stream order, slot 80 first.
+  task automatic test_cancel_two_slots();
+    beat_t q[$];
+    do_reset();
+    publish(0, 0, 80, 0, 1);
+    publish(0, 1, 80, 6, 6);
+    cancel(0, 0);
+    publish(0, 2, 81, 0, 1);
+    publish(0, 3, 81, 6, 6);
+    cancel(0, 2);
+    for (int slot = 80; slot <= 81; slot++) begin
+      make_symbol(q, 0, slot, 0, 12, 8);
+      make_symbol(q, 0, slot, 1, 12, 8);
+      make_symbol(q, 0, slot, 6, 12, 8);
+    end
+    send(q, 0);
+    drain();
+    if (got_unplanned != 0) fail($sformatf("%0d beats of cancelled windows raised INPUT_UNPLANNED",
+                                           got_unplanned));
+    if (!(ev_seen[1] && ev_closed[1] && ev_seen[3] && ev_closed[3]))
+      fail("a window at symbol 6 did not close");
+    check_windows(1);
+    finish_test("cancel_two_slots");
+  endtask
+
+  // Both slots have cancels on record and their windows at symbol 6 have
+  // closed. A late beat of slot 91's cancelled window is still silent, and
+  // one of its closed window is not.
+  task automatic test_closed_after_cancels();
+    beat_t q[$], late[$];
+    do_reset();
+    publish(1, 0, 90, 0, 1);
+    publish(1, 1, 90, 6, 6);
+    cancel(1, 0);
+    publish(1, 2, 91, 0, 1);
+    publish(1, 3, 91, 6, 6);
+    cancel(1, 2);
+    make_symbol(q, 1, 90, 6, 8, 8);
+    make_symbol(q, 1, 91, 6, 8, 8);
+    send(q, 0);
+    drain();
+    if (got_unplanned != 0) fail("a beat of an open window raised INPUT_UNPLANNED");
+    make_symbol(late, 1, 91, 1, 4, 8);
+    send(late, 0);
+    drain();
+    if (got_unplanned != 0) fail("a late beat of slot 91's cancelled window raised INPUT_UNPLANNED");
+    late.delete();
+    make_symbol(late, 1, 91, 6, 4, 8);
+    send(late, 0);
+    drain();
+    if (got_unplanned != late.size())
+      fail($sformatf("%0d late beats of the closed window raised %0d INPUT_UNPLANNED", late.size(),
+                     got_unplanned));
+    check_windows(1);
+    finish_test("closed_after_cancels");
+  endtask
+
+  // Cancels in three slots keep the records of the last two, so late beats of
+  // the first slot, which never retired, raise INPUT_UNPLANNED.
+  task automatic test_cancel_third_slot();
+    beat_t first[$], rest[$];
+    do_reset();
+    for (int slot = 100; slot <= 102; slot++) begin
+      publish(2, slot - 100, slot, 0, 1);
+      cancel(2, slot - 100);
+    end
+    make_symbol(first, 2, 100, 0, 4, 8);
+    for (int slot = 101; slot <= 102; slot++) make_symbol(rest, 2, slot, 1, 4, 8);
+    send({first, rest}, 0);
+    drain();
+    if (got_unplanned != first.size())
+      fail($sformatf("%0d beats of the forgotten slot raised %0d INPUT_UNPLANNED", first.size(),
+                     got_unplanned));
+    check_windows(1);
+    finish_test("cancel_third_slot");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1198,6 +1305,9 @@ module tb_llrbuf;
     test_cancel_behind_head();
     test_two_windows_cancelled();
     test_cancel_meets_beat();
+    test_cancel_two_slots();
+    test_closed_after_cancels();
+    test_cancel_third_slot();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "llrbuf unit tests failed");
     $finish;
