@@ -161,6 +161,9 @@ LLR buffers
    * - Cancel in the same cycle as a publish or as a window's first beat
      - ``llrbuf/cancel_meets_publish``, ``top/cancel_meets_beat``
      -
+   * - Late beats of a cancelled window that arrive after the next slot has cancelled its window of the same symbols, and late beats of a closed window of the cell's last slot
+     - ``top/late_beats_cancelled_window``, ``top/late_beat_last_slot``
+     -
    * - Reads while later symbols are written, unwritten rows
      - ``llrbuf/read_during_write``
      - ``llrbuf_read_refused``, ``llrbuf_row_unwritten``

@@ -505,6 +505,8 @@ def build_case(scenario, seed_override=None):
     configure()
     expected_count = 0
     repeated = [0]
+    # beats of a slot that follow the next slot's tick, ahead of that slot's own beats
+    deferred = []
 
     def events(kind_list):
         for event in kind_list:
@@ -572,6 +574,12 @@ def build_case(scenario, seed_override=None):
                 lines.append(dci)
                 expected_count += 1
         beats = list(interleave(beats_by_cell, slot_spec.get("interleave_cells", False), rng))
+        if slot_spec.get("defer_beats", False):
+            deferred += beats
+            beats = []
+        else:
+            beats = deferred + beats
+            deferred = []
         if slot_spec.get("async_beats", False):
             lines.append("async")
         lines.extend(beats)
