@@ -25,7 +25,10 @@ Work for one slot of one cell flows through the units in this order::
 At a tick, ``kpd_cfg`` copies a committed shadow configuration into the
 active bank and hands the tick to the planner. A cell's copy starts only
 after the planner has finished both passes of every earlier request of that
-cell, so a slot is always planned from one configuration. ``kpd_plan`` reads the ticked
+cell, and the planner reads a cell only after its copy has ended, so a slot
+is always planned from one configuration. The tick is handed over as soon
+as no copy of its cells waits for an earlier request, so the planner can
+work on one cell while the next one is still copied. ``kpd_plan`` reads the ticked
 BWP, decides which monitoring occasions the slot has, groups them into
 windows of up to three symbols and publishes each window to ``kpd_llrbuf``.
 It then maps the candidates, writes one descriptor per decode into the
@@ -131,7 +134,8 @@ The planner takes plan requests from ``kpd_cfg``. A request names the cells
 that ticked in one cycle, each with frame, slot and BWP. Requests are served
 in arrival order, but pass 1 of every waiting request runs before pass 2 of
 any cell, so the windows of all cells are published early. Within a request,
-cells are taken in index order. A cell keeps the pass-1 results of two
+cells are taken in index order, and pass 1 waits at a cell whose COMMIT copy
+has not yet ended. A cell keeps the pass-1 results of two
 requests (one waiting for or in pass 2, one newer), so only a third request
 of a cell waits until the oldest one's pass 2 has ended. A cell joins the
 pass-2 queue when its pass 1 ends, or, if its older results are still
@@ -548,7 +552,9 @@ interface without ``ready`` is always accepted. The Verilog top level,
    * - plan request (cfg to plan)
      - ``plan_req_cells`` (cells ticked in one cycle) with each cell's frame,
        slot and BWP. Valid/ready. ``tick_pending`` shows cells whose tick is
-       not yet taken.
+       not yet taken. ``act_copy_cells`` shows cells whose copy for a request
+       already offered has not ended, and the planner reads none of their
+       words while it is high.
    * - active bank read (plan to cfg)
      - ``act_rd_en`` and address, data in the next cycle. Never stalled.
    * - window (plan to llrbuf)

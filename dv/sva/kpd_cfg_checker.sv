@@ -21,6 +21,7 @@ module kpd_cfg_checker (
     input wire [  `KPD_CELLS*`KPD_BWP_W-1:0] plan_req_bwp,
     input wire [             `KPD_CELLS-1:0] tick_pending,
     input wire                               act_rd_en,
+    input wire [             `KPD_CELLS-1:0] act_copy_cells,
     input wire                               cfg_dp_reset,
     input wire                               irq,
     input wire [             `KPD_CELLS-1:0] copy_cells,
@@ -84,11 +85,27 @@ module kpd_cfg_checker (
       plan_req_valid |-> (plan_req_cells & ~tick_pending) == 0)
   else $error("offered cell not shown in tick_pending");
 
-  a_request_after_copy :
+  // A request may be offered while copies of its cells still run, but only
+  // once the planner holds no earlier request of those cells, and the planner
+  // is told to wait for each of those copies.
+  reg  request_waiting_reg;
+  wire request_new = plan_req_valid && !request_waiting_reg;
+
+  always @(posedge clk) request_waiting_reg <= rst_n && plan_req_valid && !plan_req_ready;
+
+  a_request_copy_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_req_valid && !($past(plan_req_valid) && !$past(plan_req_ready)) |->
-      (plan_req_cells & copy_cells) == 0)
-  else $error("request offered while a copy of its cell is pending or running");
+      request_new |-> (plan_req_cells & copy_cells & plan_busy) == 0)
+  else $error("request offered with a copy while an earlier request of its cell is planned");
+
+  a_request_copy_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_new |-> (plan_req_cells & copy_cells & ~act_copy_cells) == 0)
+  else $error("request offered with a copy that the planner is not told to wait for");
+
+  a_copy_wait_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_copy_cells & ~copy_cells) == 0)
+  else $error("planner told to wait for a copy that is neither pending nor running");
 
   a_group_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) group_push |-> group_push_ready)
@@ -115,6 +132,18 @@ module kpd_cfg_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_act_we && apb_act_en))
   else $error("APB read and copy write on the active port together");
 
+  // cells whose copy belongs to a request already offered
+  reg [`KPD_CELLS-1:0] offered_copy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offered_copy_reg <= {`KPD_CELLS{1'b0}};
+    end else begin
+      offered_copy_reg <= (offered_copy_reg |
+          ({`KPD_CELLS{request_new}} & plan_req_cells & copy_cells)) & ~commit_done;
+    end
+  end
+
   // COMMIT
   genvar cell_index;
   generate
@@ -132,8 +161,13 @@ module kpd_cfg_checker (
       a_copy_after_plan :
       assert property (@(posedge clk) disable iff (!rst_n)
           copy_act_we && copy_act_addr[`KPD_CFG_ADDR_W-1-:`KPD_CELL_W] == cell_index |->
-          !plan_busy[cell_index])
-      else $error("copy wrote cell %0d while the planner still held a request of it", cell_index);
+          !plan_busy[cell_index] || offered_copy_reg[cell_index])
+      else $error("copy wrote cell %0d during an earlier request of it", cell_index);
+
+      a_copy_wait_until_done :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n) && $fell(act_copy_cells[cell_index]) |-> $past(commit_done[cell_index]))
+      else $error("planner released from the copy of cell %0d before it ended", cell_index);
 
       a_done_ends_copy :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +203,7 @@ bind kpd_cfg kpd_cfg_checker u_kpd_cfg_checker (
     .plan_req_bwp    (plan_req_bwp),
     .tick_pending    (tick_pending),
     .act_rd_en       (act_rd_en),
+    .act_copy_cells  (act_copy_cells),
     .cfg_dp_reset    (cfg_dp_reset),
     .irq             (irq),
     .copy_cells      (copy_cells),

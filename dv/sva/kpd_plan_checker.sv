@@ -10,6 +10,7 @@ module kpd_plan_checker (
     input wire [     `KPD_CELLS-1:0] plan_busy,
     input wire                       act_rd_en,
     input wire [`KPD_CFG_ADDR_W-1:0] act_rd_addr,
+    input wire [     `KPD_CELLS-1:0] act_copy_cells,
     input wire                       m_win_valid,
     input wire                       m_win_ready,
     input wire [    `KPD_CELL_W-1:0] m_win_cell,
@@ -108,6 +109,11 @@ module kpd_plan_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     act_rd_en |-> plan_busy[act_rd_addr[`KPD_CFG_ADDR_W-1-:`KPD_CELL_W]]);
 
+  // one configuration a slot: no read of a cell while its COMMIT copy is due or running
+  read_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_rd_en |-> !act_copy_cells[act_rd_addr[`KPD_CFG_ADDR_W-1-:`KPD_CELL_W]]);
+
   busy_while_committing :
   assert property (@(posedge clk) disable iff (!rst_n) m_commit_valid |-> plan_busy[m_commit_cell]);
 
@@ -143,6 +149,7 @@ bind kpd_plan kpd_plan_checker u_checker (
     .plan_busy        (plan_busy),
     .act_rd_en        (act_rd_en),
     .act_rd_addr      (act_rd_addr),
+    .act_copy_cells   (act_copy_cells),
     .m_win_valid      (m_win_valid),
     .m_win_ready      (m_win_ready),
     .m_win_cell       (m_win_cell),

@@ -1,11 +1,12 @@
 // Configuration block: APB registers, configuration RAM and slot ticks
 //
 // Software writes the shadow bank over APB and sets COMMIT. At the cell's
-// next accepted tick the cell's words are copied into the active bank, and
-// only then is the tick offered to the planner as a plan request. The copy
-// waits until the planner holds no earlier request of the cell. The
-// planner reads the active bank with priority over the APB debug reads and
-// the copy writes.
+// next accepted tick the cell's words are copied into the active bank. The
+// copy waits until the planner holds no earlier request of the cell, and the
+// tick is offered to the planner as a plan request once that wait is over, so
+// the copy may still run. The planner then loads the cell only after the copy
+// has ended. The planner reads the active bank with priority over the APB
+// debug reads and the copy writes.
 `include "kpd_defs.vh"
 
 module kpd_cfg (
@@ -39,6 +40,7 @@ module kpd_cfg (
     input  wire                               act_rd_en,
     input  wire [        `KPD_CFG_ADDR_W-1:0] act_rd_addr,
     output wire [                       31:0] act_rd_data,
+    output wire [             `KPD_CELLS-1:0] act_copy_cells,
     output wire                               cfg_dp_reset,
     output wire [             `KPD_CELLS-1:0] cfg_cell_primary,
     output wire [           2*`KPD_CELLS-1:0] cfg_cell_band,
@@ -63,6 +65,8 @@ module kpd_cfg (
   wire [     `KPD_CELLS-1:0] copy_cells;
   wire [     `KPD_CELLS-1:0] copy_request;
   wire [     `KPD_CELLS-1:0] head_cells;
+  wire [     `KPD_CELLS-1:0] offer_cells;
+  wire [     `KPD_CELLS-1:0] held_cells;
   wire [     `KPD_CELLS-1:0] offered_cells;
   wire                       overrun;
 
@@ -161,8 +165,10 @@ module kpd_cfg (
       .cell_enable   (cell_enable),
       .commit_bits   (commit_bits),
       .copy_cells    (copy_cells),
+      .held_cells    (held_cells),
       .copy_request  (copy_request),
       .head_cells    (head_cells),
+      .offer_cells   (offer_cells),
       .offered_cells (offered_cells),
       .overrun       (overrun),
       .plan_req_valid(plan_req_valid),
@@ -179,10 +185,13 @@ module kpd_cfg (
       .rst_n        (rst_n),
       .copy_request (copy_request),
       .head_cells   (head_cells),
+      .offer_cells  (offer_cells),
       .planned_cells(plan_busy | offered_cells),
       .act_port_busy(act_rd_en | apb_act_en),
       .copy_cells   (copy_cells),
       .copy_done    (commit_done),
+      .held_cells   (held_cells),
+      .wait_cells   (act_copy_cells),
       .sh_rd_en     (copy_sh_en),
       .sh_rd_addr   (copy_sh_addr),
       .sh_rdata     (sh_rdata),

@@ -1,12 +1,14 @@
 // COMMIT copy of one cell's 256 words from the shadow to the active bank
 //
-// Copies wait in a pending mask and run one at a time, cells of the oldest
-// queued plan request first. A cell's copy starts only once the planner has
-// finished every earlier request of the cell and none is offered to it.
-// Shadow reads stream one word a cycle. A word that cannot be written
-// because the active port is taken parks in a hold register. The next shadow
-// read is issued only while nothing is parked, so the hold and a read in
-// flight are never both occupied.
+// Copies wait in a pending mask and run one at a time. A cell's copy starts
+// only once the planner has finished every earlier request of the cell. The
+// tick unit offers a request as soon as no copy of its cells waits for such an
+// earlier request, and from then on the pending copies of its cells are armed:
+// they start ahead of every other copy, and the planner loads each cell only
+// after its copy has ended. Shadow reads stream one word a cycle. A word that
+// cannot be written because the active port is taken parks in a hold
+// register. The next shadow read is issued only while nothing is parked, so
+// the hold and a read in flight are never both occupied.
 `include "kpd_defs.vh"
 
 module kpd_cfg_copy (
@@ -14,10 +16,13 @@ module kpd_cfg_copy (
     input  wire                       rst_n,
     input  wire [     `KPD_CELLS-1:0] copy_request,
     input  wire [     `KPD_CELLS-1:0] head_cells,
+    input  wire [     `KPD_CELLS-1:0] offer_cells,
     input  wire [     `KPD_CELLS-1:0] planned_cells,
     input  wire                       act_port_busy,
     output wire [     `KPD_CELLS-1:0] copy_cells,
     output wire [     `KPD_CELLS-1:0] copy_done,
+    output wire [     `KPD_CELLS-1:0] held_cells,
+    output wire [     `KPD_CELLS-1:0] wait_cells,
     output wire                       sh_rd_en,
     output wire [`KPD_CFG_ADDR_W-1:0] sh_rd_addr,
     input  wire [               31:0] sh_rdata,
@@ -31,6 +36,7 @@ module kpd_cfg_copy (
   localparam [WORD_W-1:0] LAST_WORD = WORDS[WORD_W-1:0] - 1'b1;
 
   reg  [ `KPD_CELLS-1:0] pending_reg;
+  reg  [ `KPD_CELLS-1:0] armed_reg;
   reg                    running_reg;
   reg  [`KPD_CELL_W-1:0] cell_reg;
   reg  [       WORD_W:0] rd_word_reg;
@@ -44,17 +50,21 @@ module kpd_cfg_copy (
   wire                   hold_next;
   wire                   last_write;
   wire                   start;
+  wire [ `KPD_CELLS-1:0] held;
   wire [ `KPD_CELLS-1:0] startable;
+  wire [ `KPD_CELLS-1:0] urgent;
   wire [ `KPD_CELLS-1:0] preferred;
   wire [ `KPD_CELLS-1:0] choice;
   reg  [`KPD_CELL_W-1:0] start_cell;
   wire [ `KPD_CELLS-1:0] start_onehot;
   wire [ `KPD_CELLS-1:0] running_onehot;
 
-  // next cell, lowest index of the oldest request that needs one
-  assign startable = pending_reg & ~planned_cells;
+  // next cell: armed copies, then the oldest queued request, lowest index first
+  assign held      = pending_reg & planned_cells & ~armed_reg;
+  assign startable = pending_reg & ~held;
+  assign urgent    = startable & armed_reg;
   assign preferred = startable & head_cells;
-  assign choice    = (|preferred) ? preferred : startable;
+  assign choice    = (|urgent) ? urgent : ((|preferred) ? preferred : startable);
 
   integer cell_index;
 
@@ -84,6 +94,7 @@ module kpd_cfg_copy (
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg    <= {`KPD_CELLS{1'b0}};
+      armed_reg      <= {`KPD_CELLS{1'b0}};
       running_reg    <= 1'b0;
       cell_reg       <= {`KPD_CELL_W{1'b0}};
       rd_word_reg    <= {(WORD_W + 1) {1'b0}};
@@ -92,6 +103,7 @@ module kpd_cfg_copy (
       hold_valid_reg <= 1'b0;
     end else begin
       pending_reg <= (pending_reg & ~start_onehot) | copy_request;
+      armed_reg   <= (armed_reg | (offer_cells & pending_reg)) & ~start_onehot;
       flight_reg  <= sh_rd_en;
       if (start) begin
         running_reg <= 1'b1;
@@ -114,5 +126,7 @@ module kpd_cfg_copy (
 
   assign copy_cells = pending_reg | running_onehot;
   assign copy_done  = last_write ? running_onehot : {`KPD_CELLS{1'b0}};
+  assign held_cells = held;
+  assign wait_cells = armed_reg | running_onehot;
 
 endmodule

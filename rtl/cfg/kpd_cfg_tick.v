@@ -3,8 +3,9 @@
 // Every accepted tick stores frame, slot and BWP in its cell's pending entry.
 // The cells that tick in one cycle form a group, and groups wait in arrival
 // order in a small FIFO of cell masks. The head group is moved to the request
-// register once none of its cells has a COMMIT copy pending or running, and
-// the request then stays on the port, unchanged, until the planner takes it.
+// register once none of its cells has a COMMIT copy that still waits for an
+// earlier request of the cell, and the request then stays on the port,
+// unchanged, until the planner takes it. Its copies may still be running.
 `include "kpd_defs.vh"
 
 module kpd_cfg_tick (
@@ -19,8 +20,10 @@ module kpd_cfg_tick (
     input  wire [             `KPD_CELLS-1:0] cell_enable,
     input  wire [             `KPD_CELLS-1:0] commit_bits,
     input  wire [             `KPD_CELLS-1:0] copy_cells,
+    input  wire [             `KPD_CELLS-1:0] held_cells,
     output wire [             `KPD_CELLS-1:0] copy_request,
     output wire [             `KPD_CELLS-1:0] head_cells,
+    output wire [             `KPD_CELLS-1:0] offer_cells,
     output wire [             `KPD_CELLS-1:0] offered_cells,
     output wire                               overrun,
     output wire                               plan_req_valid,
@@ -95,10 +98,10 @@ module kpd_cfg_tick (
       .level  (group_level)
   );
 
-  // the head waits for its copies and for a tick of its own cells
+  // the head waits for copies held by earlier requests and for a tick of its own cells
   assign head_cells = head_valid ? head : {`KPD_CELLS{1'b0}};
   assign load = head_valid & (~req_valid_reg | taken) & ~ctrl_dp_reset &
-      ~(|(head & (copy_cells | accepted)));
+      ~(|(head & (held_cells | accepted)));
   assign load_cells = load ? head : {`KPD_CELLS{1'b0}};
 
   always @(posedge clk) begin
@@ -153,5 +156,6 @@ module kpd_cfg_tick (
   assign plan_req_bwp   = req_bwp_reg;
   assign tick_pending   = queued_reg | offered;
   assign offered_cells  = offered;
+  assign offer_cells    = load_cells;
 
 endmodule

@@ -23,6 +23,7 @@ module kpd_plan (
     output wire                       act_rd_en,
     output wire [`KPD_CFG_ADDR_W-1:0] act_rd_addr,
     input  wire [               31:0] act_rd_data,
+    input  wire [     `KPD_CELLS-1:0] act_copy_cells,
 
     input wire [  `KPD_CELLS-1:0] cfg_cell_primary,
     input wire [2*`KPD_CELLS-1:0] cfg_cell_band,
@@ -362,6 +363,7 @@ module kpd_plan (
       .req_slot(req_data[CTX_TOTAL+`KPD_CELLS*(`KPD_SLOT_W+`KPD_BWP_W)-1-:`KPD_CELLS*`KPD_SLOT_W]),
       .req_bwp(req_data[CTX_TOTAL+`KPD_CELLS*`KPD_BWP_W-1-:`KPD_CELLS*`KPD_BWP_W]),
       .req_free(req_free),
+      .copy_cells(act_copy_cells),
       .cell_band(cfg_cell_band),
       .ctx_free(ctx_free_reg),
       .busy(p1_busy),

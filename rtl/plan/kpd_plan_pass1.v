@@ -1,7 +1,8 @@
 // Planner pass 1: monitoring test, QCL-TypeD rule, windows and snapshots
 //
 // Every cell of a request goes through the configuration stage, which builds
-// its snapshot image and finds the occasions of its monitored sets. The
+// its snapshot image and finds the occasions of its monitored sets. A cell
+// whose COMMIT copy is still running waits for it, while later cells copy. The
 // QCL-TypeD rule then runs over the cells of each band group, and each cell's
 // kept occasions are grouped into windows, each of which takes a context, gets
 // its snapshot and is published.
@@ -16,6 +17,7 @@ module kpd_plan_pass1 (
     input  wire [ `KPD_CELLS*`KPD_SLOT_W-1:0] req_slot,
     input  wire [  `KPD_CELLS*`KPD_BWP_W-1:0] req_bwp,
     input  wire [                       31:0] req_free,
+    input  wire [             `KPD_CELLS-1:0] copy_cells,
     input  wire [           2*`KPD_CELLS-1:0] cell_band,
     input  wire [                       31:0] ctx_free,
     output wire                               busy,
@@ -90,6 +92,7 @@ module kpd_plan_pass1 (
   reg [31:0] req_free_reg;
 
   // configuration stage
+  wire load_cell_ready;
   wire load_start;
   wire load_done;
   wire load_img_en;
@@ -108,6 +111,8 @@ module kpd_plan_pass1 (
   reg qcl_uss_reg;
   reg [1:0] qcl_cell_reg;
   reg [3:0] qcl_set_reg;
+  reg [`KPD_CELLS-1:0] qcl_todo_reg;
+  reg qcl_busy_reg;
   reg [13:0] mark_reg;
   reg [41:0] mark_id_reg;
 
@@ -149,6 +154,17 @@ module kpd_plan_pass1 (
     end
   endfunction
 
+  // cells of the request in one band group
+  function [`KPD_CELLS-1:0] band_cells;
+    input [`KPD_CELLS-1:0] cells;
+    input [2*`KPD_CELLS-1:0] bands;
+    input [1:0] group;
+    integer i;
+    begin
+      for (i = 0; i < `KPD_CELLS; i = i + 1) band_cells[i] = cells[i] && (bands[i*2+:2] == group);
+    end
+  endfunction
+
   function [2:0] lowest8;
     input [7:0] bits;
     integer i;
@@ -163,7 +179,10 @@ module kpd_plan_pass1 (
   wire [ `KPD_SLOT_W-1:0] cur_slot = slot_reg[cell_reg*`KPD_SLOT_W+:`KPD_SLOT_W];
   wire [  `KPD_BWP_W-1:0] cur_bwp = bwp_reg[cell_reg*`KPD_BWP_W+:`KPD_BWP_W];
 
-  assign load_start = (state_reg == S_CELL) && (todo_reg != {`KPD_CELLS{1'b0}});
+  // a cell is loaded once its COMMIT copy has ended
+  assign load_cell_ready = !copy_cells[lowest4(todo_reg)];
+
+  assign load_start = (state_reg == S_CELL) && (todo_reg != {`KPD_CELLS{1'b0}}) && load_cell_ready;
   assign err_add = load_err_add | err_add_reg;
 
   kpd_plan_load u_load (
@@ -227,10 +246,12 @@ module kpd_plan_pass1 (
 
   wire [5:0] set_slot = {1'b0, cell_reg, 3'd0} + {3'd0, cell_reg, 1'b0} + {2'd0, set_reg};
 
-  // QCL step
+  // QCL step, only over the cells of each band group
   wire [5:0] qcl_slot = {1'b0, qcl_cell_reg, 3'd0} + {3'd0, qcl_cell_reg, 1'b0} + {2'd0, qcl_set_reg};
+  wire [1:0] qcl_next_group = qcl_group_reg + {1'b0, qcl_uss_reg};
+  wire [`KPD_CELLS-1:0] qcl_next_cells = band_cells(cells_reg, cell_band, qcl_next_group);
+  wire [1:0] qcl_pick = lowest4(qcl_todo_reg);
   wire qcl_active;
-  wire [13:0] qcl_mark;
   wire [13:0] qcl_kept;
   wire [13:0] qcl_new_marks;
   wire [2:0] qcl_code;
@@ -250,7 +271,6 @@ module kpd_plan_pass1 (
       .cs_dur    (cs_dur),
       .cs_qcl    (cs_qcl),
       .active    (qcl_active),
-      .marks_in  (qcl_mark),
       .kept      (qcl_kept),
       .new_marks (qcl_new_marks),
       .code      (qcl_code)
@@ -324,6 +344,8 @@ module kpd_plan_pass1 (
       qcl_uss_reg <= 1'b0;
       qcl_cell_reg <= 2'd0;
       qcl_set_reg <= 4'd0;
+      qcl_todo_reg <= {`KPD_CELLS{1'b0}};
+      qcl_busy_reg <= 1'b0;
       mark_reg <= 14'd0;
       mark_id_reg <= 42'd0;
       win_reg <= 3'd0;
@@ -364,10 +386,11 @@ module kpd_plan_pass1 (
           if (todo_reg == {`KPD_CELLS{1'b0}}) begin
             qcl_group_reg <= 2'd0;
             qcl_uss_reg <= 1'b0;
-            qcl_cell_reg <= 2'd0;
-            qcl_set_reg <= 4'd0;
+            qcl_todo_reg <= band_cells(cells_reg, cell_band, 2'd0);
+            qcl_busy_reg <= 1'b0;
+            mark_reg <= 14'd0;
             state_reg <= S_QCL;
-          end else begin
+          end else if (load_cell_ready) begin
             cell_reg <= lowest4(todo_reg);
             todo_reg[lowest4(todo_reg)] <= 1'b0;
             state_reg <= S_LOAD;
@@ -381,29 +404,35 @@ module kpd_plan_pass1 (
 
         // QCL-TypeD record, per band group: CSS of its cells, then USS
         S_QCL: begin
-          if (qcl_active) begin
-            set_occ[qcl_slot*14+:14] <= qcl_kept;
-            mark_reg <= qcl_mark | qcl_new_marks;
-            for (index = 0; index < 14; index = index + 1) begin
-              if (qcl_new_marks[index]) mark_id_reg[index*3+:3] <= qcl_code;
-            end
-          end else begin
-            mark_reg <= qcl_mark;
-          end
-          qcl_set_reg <= qcl_set_reg + 4'd1;
-          if (qcl_set_reg == 4'd9) begin
-            qcl_set_reg  <= 4'd0;
-            qcl_cell_reg <= qcl_cell_reg + 2'd1;
-            if (qcl_cell_reg == 2'd3) begin
-              qcl_uss_reg <= ~qcl_uss_reg;
-              if (qcl_uss_reg) begin
-                qcl_group_reg <= qcl_group_reg + 2'd1;
-                if (qcl_group_reg == 2'd3) begin
-                  todo_reg  <= cells_reg;
-                  state_reg <= S_WCELL;
-                end
+          if (qcl_busy_reg) begin
+            if (qcl_active) begin
+              set_occ[qcl_slot*14+:14] <= qcl_kept;
+              mark_reg <= mark_reg | qcl_new_marks;
+              for (index = 0; index < 14; index = index + 1) begin
+                if (qcl_new_marks[index]) mark_id_reg[index*3+:3] <= qcl_code;
               end
             end
+            qcl_set_reg <= qcl_set_reg + 4'd1;
+            if (qcl_set_reg == 4'd9) begin
+              qcl_set_reg <= 4'd0;
+              qcl_cell_reg <= qcl_pick;
+              qcl_todo_reg[qcl_pick] <= 1'b0;
+              qcl_busy_reg <= (qcl_todo_reg != {`KPD_CELLS{1'b0}});
+            end
+          end else if (qcl_todo_reg != {`KPD_CELLS{1'b0}}) begin
+            qcl_set_reg <= 4'd0;
+            qcl_cell_reg <= qcl_pick;
+            qcl_todo_reg[qcl_pick] <= 1'b0;
+            qcl_busy_reg <= 1'b1;
+          end else if (qcl_uss_reg && (qcl_group_reg == 2'd3)) begin
+            todo_reg  <= cells_reg;
+            state_reg <= S_WCELL;
+          end else begin
+            // the next pass: USS of this group, or CSS of the next one with no marks
+            qcl_uss_reg   <= ~qcl_uss_reg;
+            qcl_group_reg <= qcl_next_group;
+            qcl_todo_reg  <= qcl_next_cells;
+            if (qcl_uss_reg) mark_reg <= 14'd0;
           end
         end
 

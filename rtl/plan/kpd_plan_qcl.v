@@ -20,7 +20,6 @@ module kpd_plan_qcl (
     input  wire [  3*2*`KPD_CELLS-1:0] cs_dur,
     input  wire [  3*4*`KPD_CELLS-1:0] cs_qcl,
     output wire                        active,
-    output wire [                13:0] marks_in,
     output reg  [                13:0] kept,
     output reg  [                13:0] new_marks,
     output wire [                 2:0] code
@@ -48,9 +47,7 @@ module kpd_plan_qcl (
   wire [1:0] coreset = cell_cs[set*2+:2];
   wire [1:0] dur = cell_dur[coreset*2+:2];
   wire [3:0] qcl = cell_qcl[coreset*4+:4];
-  wire group_start = !uss && (cell_index == 2'd0) && (set == 4'd0);
 
-  assign marks_in = group_start ? 14'd0 : marks;
   assign active = cells[cell_index] && (cell_band[cell_index*2+:2] == group) && (cell_css[set] == !uss) &&
       (occ != 14'd0);
   assign code = qcl[2:0];
@@ -70,13 +67,13 @@ module kpd_plan_qcl (
 
   always @(*) begin
     for (index = 0; index < 14; index = index + 1) begin
-      differ[index] = marks_in[index] & (mark_ids[index*3+:3] != qcl[2:0]);
+      differ[index] = marks[index] & (mark_ids[index*3+:3] != qcl[2:0]);
     end
     // an occasion starting at s conflicts through any symbol it spans
     conflict = differ | ((dur >= 2'd2) ? {1'b0, differ[13:1]} : 14'd0) |
         ((dur == 2'd3) ? {2'b00, differ[13:2]} : 14'd0);
     kept = qcl[3] ? (occ & ~conflict) : occ;
-    new_marks = qcl[3] ? (spread(kept, dur) & ~marks_in) : 14'd0;
+    new_marks = qcl[3] ? (spread(kept, dur) & ~marks) : 14'd0;
   end
 
 endmodule

@@ -67,6 +67,7 @@ module kpd_top (
   wire                             act_rd_en;
   wire [      `KPD_CFG_ADDR_W-1:0] act_rd_addr;
   wire [                     31:0] act_rd_data;
+  wire [           `KPD_CELLS-1:0] act_copy_cells;
 
   // windows, commits, releases
   wire [           `KPD_CELLS-1:0] pass1_busy;
@@ -203,6 +204,7 @@ module kpd_top (
       .act_rd_en       (act_rd_en),
       .act_rd_addr     (act_rd_addr),
       .act_rd_data     (act_rd_data),
+      .act_copy_cells  (act_copy_cells),
       .cfg_dp_reset    (cfg_dp_reset),
       .cfg_cell_primary(cfg_cell_primary),
       .cfg_cell_band   (cfg_cell_band),
@@ -229,6 +231,7 @@ module kpd_top (
       .act_rd_en        (act_rd_en),
       .act_rd_addr      (act_rd_addr),
       .act_rd_data      (act_rd_data),
+      .act_copy_cells   (act_copy_cells),
       .cfg_cell_primary (cfg_cell_primary),
       .cfg_cell_band    (cfg_cell_band),
       .cfg_m_max        (cfg_m_max),

@@ -33,6 +33,7 @@ module tb_kpd_cfg;
   logic        act_rd_en;
   logic [ 9:0] act_rd_addr;
   wire  [31:0] act_rd_data;
+  wire  [ 3:0] act_copy_cells;
   wire         cfg_dp_reset;
   wire  [ 3:0] cfg_cell_primary;
   wire  [ 7:0] cfg_cell_band;
@@ -76,6 +77,7 @@ module tb_kpd_cfg;
       .act_rd_en       (act_rd_en),
       .act_rd_addr     (act_rd_addr),
       .act_rd_data     (act_rd_data),
+      .act_copy_cells  (act_copy_cells),
       .cfg_dp_reset    (cfg_dp_reset),
       .cfg_cell_primary(cfg_cell_primary),
       .cfg_cell_band   (cfg_cell_band),
@@ -495,6 +497,10 @@ module tb_kpd_cfg;
           $sformatf("tick_pending %b, model %b", tick_pending,
                     m_queued | (m_out_valid ? m_out_cells : 4'd0)));
 
+    for (int c = 0; c < 4; c++)
+      check(!act_copy_cells[c] || m_copy[c],
+            $sformatf("planner told to wait for cell %0d without a copy", c));
+
     // planner read data, one cycle after the read
     if (plan_rd_prev) begin
       if (plan_rd_copy_prev) begin
@@ -615,8 +621,10 @@ module tb_kpd_cfg;
           m_out_frame[10*c+:10] = m_out_cells[c] ? m_frame[c] : 10'd0;
           m_out_slot[7*c+:7]    = m_out_cells[c] ? m_slot[c] : 7'd0;
           m_out_bwp[2*c+:2]     = m_out_cells[c] ? m_bwp[c] : 2'd0;
-          if (m_out_cells[c]) check(!m_copy[c] || cycle - copy_tick_cycle[c] > 256,
-                                    $sformatf("cell %0d offered before its copy ended", c));
+          // a copy may still run, but then the planner is told to wait for it
+          if (m_out_cells[c])
+            check(act_copy_cells[c] || !m_copy[c] || cycle - copy_tick_cycle[c] > 256,
+                  $sformatf("cell %0d offered before its copy ended, and the planner not told", c));
         end
         m_queued = m_queued & ~m_out_cells;
         offered  = m_out_cells;
@@ -1093,14 +1101,17 @@ module tb_kpd_cfg;
     plan_req_ready = 1'b1;
     idle(5);
     check(taken_cells.size() >= 2 && taken_cells[0] == 4'b1101, "first group");
-    // a committed cell holds its group and every later one
+    // a copy held by an earlier request of its cell holds its group and every later one
+    plan_busy = 4'b0100;
     wr(16'h0020, 32'h4);
     plan_req_ready = 1'b1;
     tick(4'b0110);
     tick(4'b0001);
     idle(20);
     check(taken_cells[$] != 4'b0001, "later group passed a group waiting for its copy");
-    wait_copy(2, 270);
+    @(negedge clk);
+    plan_busy = 4'b0000;
+    wait_copy(2, 320);
     idle(5);
     check(taken_cells.size() >= 2 && taken_cells[$-1] == 4'b0110 && taken_cells[$] == 4'b0001,
           "groups out of order after the copy");

@@ -18,6 +18,7 @@ module tb_plan;
   wire act_rd_en;
   wire [9:0] act_rd_addr;
   reg [31:0] act_rd_data;
+  reg [3:0] act_copy_cells;
   reg [3:0] cfg_cell_primary;
   reg [7:0] cfg_cell_band;
   reg [23:0] cfg_m_max;
@@ -61,6 +62,7 @@ module tb_plan;
       .act_rd_en        (act_rd_en),
       .act_rd_addr      (act_rd_addr),
       .act_rd_data      (act_rd_data),
+      .act_copy_cells   (act_copy_cells),
       .cfg_cell_primary (cfg_cell_primary),
       .cfg_cell_band    (cfg_cell_band),
       .cfg_m_max        (cfg_m_max),
@@ -164,6 +166,40 @@ module tb_plan;
           $fdisplay(fd_log, "F commit of cell %0d while plan_busy %b", commit_cell, plan_busy);
         busy_errors = busy_errors + 1;
       end
+    end
+  end
+
+  // COMMIT copies still running when a request is taken, as the
+  // configuration block shows them: a random set of the request's cells that
+  // the planner holds no earlier request of, copied one after another in cell
+  // order, 256 cycles each. The planner must not read a cell while it copies.
+  reg [3:0] copy_next;
+  integer copy_cycles = 0;
+  integer copy_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      act_copy_cells <= 4'd0;
+      copy_cycles = 0;
+    end else begin
+      if (act_rd_en && act_copy_cells[act_rd_addr[9:8]]) begin
+        if (busy_errors == 0)
+          $fdisplay(fd_log, "F read of cell %0d during its copy", act_rd_addr[9:8]);
+        busy_errors = busy_errors + 1;
+      end
+      copy_next = act_copy_cells;
+      if (copy_next != 4'd0) begin
+        copy_cycles = copy_cycles + 1;
+        if (copy_cycles == 256) begin
+          copy_cycles = 0;
+          copy_index = 0;
+          while (!copy_next[copy_index]) copy_index = copy_index + 1;
+          copy_next[copy_index] = 1'b0;
+        end
+      end
+      if (plan_req_valid && plan_req_ready)
+        copy_next = copy_next | (plan_req_cells & ~plan_busy & 4'($urandom));
+      act_copy_cells <= copy_next;
     end
   end
 
@@ -291,6 +327,7 @@ module tb_plan;
     plan_req_frame = 40'd0;
     plan_req_slot = 28'd0;
     plan_req_bwp = 8'd0;
+    act_copy_cells = 4'd0;
     release_valid = 1'b0;
     release_id = 5'd0;
     win_ready = 1'b0;
