@@ -552,9 +552,9 @@ interface without ``ready`` is always accepted. The Verilog top level,
    * - plan request (cfg to plan)
      - ``plan_req_cells`` (cells ticked in one cycle) with each cell's frame,
        slot and BWP. Valid/ready. ``tick_pending`` shows cells whose tick is
-       not yet taken. ``act_copy_cells`` shows cells whose copy for a request
-       already offered has not ended, and the planner reads none of their
-       words while it is high.
+       not yet taken. ``act_copy_cells`` shows cells whose copy is running
+       or is still to run for a request already offered. The planner reads
+       none of their words while it is high.
    * - active bank read (plan to cfg)
      - ``act_rd_en`` and address, data in the next cycle. Never stalled.
    * - window (plan to llrbuf)
