@@ -12,7 +12,6 @@ from gen_case import (ADDR_CELL_CFG, ADDR_COMMIT, ADDR_CTRL, ADDR_C_MAX, ADDR_IR
                       ADDR_N_CAP, ADDR_N_CELLS, ADDR_SHADOW, Cell, ScenarioError, as_int, make_beats, slot_grid)
 
 ADDR_BUSY_CYCLES = 0x008C
-SLOTS_PER_FRAME_MU3 = 80
 
 # cycles that the harness spends on one line when nothing stalls
 APB_CYCLES = 3
@@ -69,8 +68,16 @@ def build_perf_case(scenario, slot_count, name):
     symbol_cycles = as_int(timing.get("symbol_cycles", 4018))
     latency = as_int(timing.get("symbol_latency", 1))
     offsets = [as_int(x) for x in timing.get("tick_offsets", [0, 0, 0, 0])]
+    # symbols of a cell whose beats are offered from the tick on, not at the symbol's time
+    from_tick = {as_int(c): set(as_int(s) for s in symbols) for c, symbols in timing.get("from_tick", {}).items()}
     start_frame = as_int(scenario.get("frame", 0))
-    start_slot = as_int(scenario.get("slot", 0))
+    # a list gives each cell its own first slot and step, for cells of different mu that tick together
+    start_slot = scenario.get("slot", 0)
+    if not isinstance(start_slot, list):
+        start_slot = [start_slot] * 4
+    slot_step = scenario.get("slot_step", 1)
+    if not isinstance(slot_step, list):
+        slot_step = [slot_step] * 4
     commit_each_slot = bool(scenario.get("commit_each_slot", False))
 
     lines = [f"case {name}", f"seed {seed}"]
@@ -84,14 +91,16 @@ def build_perf_case(scenario, slot_count, name):
     timed = []
     checks = []
     for index in range(slot_count):
-        absolute = start_frame * SLOTS_PER_FRAME_MU3 + start_slot + index
-        frame = (absolute // SLOTS_PER_FRAME_MU3) % 1024
-        slot = absolute % SLOTS_PER_FRAME_MU3
         slot_start = index * slot_cycles
         if commit_each_slot and index > 0:
             commit = sum(1 << c for c in cells)
             timed.append((slot_start - 400, 0, f"apb w {ADDR_COMMIT:04x} {commit:08x}"))
         for c, cell in sorted(cells.items()):
+            # slot numbers follow the mu of the ticked BWP
+            slots_per_frame = 10 << min(cell.bwps.get(0, 3), 3)
+            absolute = start_frame * slots_per_frame + as_int(start_slot[c]) + index * as_int(slot_step[c])
+            frame = (absolute // slots_per_frame) % 1024
+            slot = absolute % slots_per_frame
             tick_time = slot_start + offsets[c]
             slot_spec = dict(scenario.get("slot_spec", {}))
             slot_spec["dcis"] = slot_dcis(scenario, c, index)
@@ -104,6 +113,9 @@ def build_perf_case(scenario, slot_count, name):
             for line in beats:
                 by_symbol.setdefault(beat_symbol(line), []).append(line)
             for symbol, symbol_beats in by_symbol.items():
+                if symbol in from_tick.get(c, ()):
+                    timed.extend((tick_time, 3, line) for line in symbol_beats)
+                    continue
                 first = tick_time + (symbol + latency) * symbol_cycles
                 for j, line in enumerate(symbol_beats):
                     timed.append((first + (j * symbol_cycles) // len(symbol_beats), 3, line))

@@ -21,7 +21,8 @@ PERF_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module tb_top --assert -Wn
 
 PERF_OCCUPANCY       := $(PERF_CASE_DIR)/occupancy_1win.case $(PERF_CASE_DIR)/occupancy_4win.case
 PERF_OCCUPANCY_SHORT := $(PERF_CASE_DIR)/occupancy_1win_short.case $(PERF_CASE_DIR)/occupancy_4win_short.case
-PERF_ALL_CASES       := $(PERF_CASE_DIR)/occasion.case $(PERF_CASE_DIR)/plan.case $(PERF_OCCUPANCY)
+PERF_PLAN            := $(PERF_CASE_DIR)/plan.case $(PERF_CASE_DIR)/plan_worst.case
+PERF_ALL_CASES       := $(PERF_CASE_DIR)/occasion.case $(PERF_PLAN) $(PERF_OCCUPANCY)
 
 .PHONY: FORCE perf-occasion perf-occupancy perf-occupancy-short perf-plan perf-model
 
@@ -50,8 +51,8 @@ $(PERF_BIN): $(PERF_RTL_F) $(TB_SV) $(PERF_CPP) $(wildcard $(TB_DIR)/*.h) $(ROOT
 perf-occasion: $(PERF_CASE_DIR)/occasion.case $(PERF_BIN)
 	$(PERF_BIN) --measure occasion $<
 
-perf-plan: $(PERF_CASE_DIR)/plan.case $(PERF_BIN)
-	$(PERF_BIN) --measure plan $<
+perf-plan: $(PERF_PLAN) $(PERF_BIN)
+	$(PERF_BIN) --measure plan $(PERF_PLAN)
 
 # Each case runs in its own process, and the summary adds up their counts. A log without
 # its count line (a crash) counts as a failure.

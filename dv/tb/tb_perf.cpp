@@ -83,6 +83,8 @@ bool model_check(const tb::Case& test, std::string& why) {
   std::vector<std::string> errors;
   int decodes = 0;
   int windows_needed = static_cast<int>(test.option("windows", 0));
+  // the causes that every ticked cell must raise, none unless the case names them
+  int causes_needed = static_cast<int>(test.option("plan_causes", 0));
 
   auto finish = [&](int cells) {
     for (tb::RefContext* context : reference.live_contexts()) {
@@ -113,9 +115,12 @@ bool model_check(const tb::Case& test, std::string& why) {
         }
         for (int c = 0; c < 4; ++c) {
           if (!((event.tick_mask >> c) & 1)) continue;
-          if (reference.plan_causes(c) != 0)
-            errors.push_back("cell " + std::to_string(c) + " slot " + std::to_string(event.slot[c]) +
-                             " raises causes 0x" + std::to_string(reference.plan_causes(c)));
+          if (reference.plan_causes(c) != causes_needed) {
+            char causes[64];
+            std::snprintf(causes, sizeof causes, " raises causes 0x%03x, the case needs 0x%03x",
+                          reference.plan_causes(c), causes_needed);
+            errors.push_back("cell " + std::to_string(c) + " slot " + std::to_string(event.slot[c]) + causes);
+          }
           if (windows_needed > 0 && windows[c] != windows_needed)
             errors.push_back("cell " + std::to_string(c) + " slot " + std::to_string(event.slot[c]) + " plans " +
                              std::to_string(windows[c]) + " windows, the case needs " +
