@@ -355,7 +355,7 @@ Whole block
      - ``perf-decoder``, ``perf-occasion``, ``perf-occupancy`` (one and four windows per cell and slot)
      -
    * - Plan time of four simultaneous ticks, each cell with a COMMIT pending
-     - ``perf-plan`` runs two cases. In ``plan`` four mu = 3 cells have three CORESETs and ten sets on single symbols. In ``plan_worst`` the cells are at mu 0, 1, 2 and 2, and each has three CORESETs of one 6-RB group and one, two and three symbols (the last two interleaved) and ten sets of periodicity 1 with all 14 symbols, every size and RNTI type and eight candidates at every AL. The 40 sets have 510 occasions inside the slot, of which the 16 windows keep 280, and with M_MAX at 63 no set is dropped. Cell 3 sends only the beats of its last window, offered from the tick on.
+     - ``perf-plan`` runs two cases. In ``plan`` four mu = 3 cells have three CORESETs and ten sets on single symbols. In ``plan_worst`` the cells are at mu 0, 1, 2 and 2, and each has three interleaved CORESETs of one 6-RB group and one, two and three symbols and ten sets of periodicity 1 with all 14 symbols, every size and RNTI type and eight candidates at every AL. The 40 sets have 510 occasions inside the slot, of which the 16 windows keep 280, and with M_MAX at 63 no set is dropped. Cell 3 sends only the beats of its last window, offered from the tick on.
      -
    * - Random legal configurations, DCIs, timing, commits and resets
      - ``regress-ci`` (fixed seeds), ``make regress`` (any number of seeds), see below. Seeds that once failed: ``top/regress_49``, ``top/regress_81``, ``top/regress_125``, ``top/regress_313``, ``top/regress_341``, ``top/regress_371``, ``top/regress_422``, ``top/regress_572``, ``top/regress_579``, ``top/regress_791``, ``top/regress_835``, ``top/regress_861``
