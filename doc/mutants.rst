@@ -324,7 +324,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - Status
    * - M01
      - ``rtl/cfg/kpd_cfg_copy.v``
-     - 69
+     - 79
      - cfg
      - control
      - ``assign start_onehot   = start ? ({{(`KPD_CELLS - 1) {1'b0}}, 1'b1} << start_cell) : {`KPD_CELLS{1'b0}};``
@@ -424,7 +424,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-plan (test plan_geometry failed)
    * - M11
      - ``rtl/plan/kpd_plan_pass1.v``
-     - 458
+     - 487
      - plan
      - data
      - ``set_occ[(cell_reg*10+index)*14+:14] <= set_occ[(cell_reg*10+index)*14+:14] &``
