@@ -159,7 +159,6 @@ module ceq_eq_miter (
 
   always @(*) begin
     control_same = (u_gold.valid_reg == u_mutant.valid_reg) &&
-        (u_gold.antennas_reg == u_mutant.antennas_reg) &&
         (u_gold.saturated_reg == u_mutant.saturated_reg);
     for (index = 1; index <= LATENCY; index = index + 1) begin
       if (u_gold.side_reg[index] != u_mutant.side_reg[index]) control_same = 1'b0;

@@ -100,7 +100,6 @@ module kpd_ceq_eq (
   reg     [       SIDE_W-1:0] side_reg        [       1:LATENCY];
   reg     [      SCALE_W-1:0] mant_reg        [     1:LATENCY-2];
   reg     [      SHIFT_W-1:0] shift_reg       [             1:3];
-  reg     [              1:0] antennas_reg;
   wire    [       SIDE_W-1:0] side_in;
   wire                        marker_out;
 
@@ -275,16 +274,19 @@ module kpd_ceq_eq (
     side_reg[1]  <= side_in;
     mant_reg[1]  <= est_scale_mant;
     shift_reg[1] <= est_scale_shift;
-    antennas_reg <= est_antennas;
     for (index = 2; index <= LATENCY; index = index + 1) side_reg[index] <= side_reg[index-1];
     for (index = 2; index <= LATENCY - 2; index = index + 1) mant_reg[index] <= mant_reg[index-1];
     for (index = 2; index <= 3; index = index + 1) shift_reg[index] <= shift_reg[index-1];
   end
 
   // stage 1: the products of every lane
+  assign use_second = (est_antennas != `KPD_CEQ_ANT_1);
+  assign use_upper  = est_antennas[1];
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam ANTENNA = lane / RES;
       wire signed [SAMPLE_W-1:0] y_i = est_payload[lane*RE_W+:SAMPLE_W];
       wire signed [SAMPLE_W-1:0] y_q = est_payload[lane*RE_W+SAMPLE_W+:SAMPLE_W];
       wire signed [SAMPLE_W-1:0] h_i = est_channel[lane*RE_W+:SAMPLE_W];
@@ -297,7 +299,21 @@ module kpd_ceq_eq (
       wire [FACTOR_W-1:0] y_q_middle = {1'b0, y_q[CUT2-1:CUT1]};
       wire [FACTOR_W-1:0] y_i_high = {y_i[SAMPLE_W-1], y_i[SAMPLE_W-1:CUT2]};
       wire [FACTOR_W-1:0] y_q_high = {y_q[SAMPLE_W-1], y_q[SAMPLE_W-1:CUT2]};
+      wire used;
+      integer slice_index;
 
+      if (ANTENNA == 0) begin : g_first
+        assign used = 1'b1;
+      end else if (ANTENNA == 1) begin : g_second
+        assign used = use_second;
+      end else begin : g_upper
+        assign used = use_upper;
+      end
+
+      // Lanes of antennas that the token leaves out load 0. The clear comes
+      // after the products, so that the antenna select runs beside the
+      // multipliers and stage 2 adds every lane with nothing ahead of its
+      // carry chains.
       always @(posedge clk) begin
         prod_ii_reg[SLICES*lane]   <= lane_product(h_i, y_i_low, 1'b0);
         prod_qq_reg[SLICES*lane]   <= lane_product(h_q, y_q_low, 1'b0);
@@ -311,13 +327,19 @@ module kpd_ceq_eq (
         prod_qq_reg[SLICES*lane+2] <= lane_product(h_q, y_q_high, 1'b1);
         prod_iq_reg[SLICES*lane+2] <= lane_product(h_i, y_q_high, 1'b1);
         prod_qi_reg[SLICES*lane+2] <= lane_product(h_q, y_i_high, 1'b1);
+        if (!used) begin
+          for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin
+            prod_ii_reg[SLICES*lane+slice_index] <= {SLICE_W{1'b0}};
+            prod_qq_reg[SLICES*lane+slice_index] <= {SLICE_W{1'b0}};
+            prod_iq_reg[SLICES*lane+slice_index] <= {SLICE_W{1'b0}};
+            prod_qi_reg[SLICES*lane+slice_index] <= {SLICE_W{1'b0}};
+          end
+        end
       end
     end
   endgenerate
 
   // stages 2 to 7 of each RE, real part at 2r and imaginary part at 2r + 1
-  assign use_second = (antennas_reg != `KPD_CEQ_ANT_1);
-  assign use_upper = antennas_reg[1];
   assign shift_clamped = (shift_reg[3] > SHIFT_LIMIT) ? SHIFT_LIMIT[SHIFT_W-1:0] : shift_reg[3];
 
   genvar re;
@@ -332,19 +354,10 @@ module kpd_ceq_eq (
         genvar ant;
         for (ant = 0; ant < ANTENNAS; ant = ant + 1) begin : g_ant
           localparam INDEX = SLICES * (3 * ant + re) + slice;
-          wire used;
-
-          if (ant == 0) begin : g_first
-            assign used = 1'b1;
-          end else if (ant == 1) begin : g_second
-            assign used = use_second;
-          end else begin : g_upper
-            assign used = use_upper;
-          end
-          assign ii[ant] = used ? widen_slice(prod_ii_reg[INDEX]) : {HALF_W{1'b0}};
-          assign qq[ant] = used ? widen_slice(prod_qq_reg[INDEX]) : {HALF_W{1'b0}};
-          assign iq[ant] = used ? widen_slice(prod_iq_reg[INDEX]) : {HALF_W{1'b0}};
-          assign qi[ant] = used ? widen_slice(prod_qi_reg[INDEX]) : {HALF_W{1'b0}};
+          assign ii[ant] = widen_slice(prod_ii_reg[INDEX]);
+          assign qq[ant] = widen_slice(prod_qq_reg[INDEX]);
+          assign iq[ant] = widen_slice(prod_iq_reg[INDEX]);
+          assign qi[ant] = widen_slice(prod_qi_reg[INDEX]);
         end
 
         // stage 2: antennas 0 and 1, antennas 2 and 3
