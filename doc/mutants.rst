@@ -834,7 +834,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_noise (test reset values and a copy before any enable failed)
    * - M53
      - ``rtl/ceq/kpd_ceq_eq.v``
-     - 186
+     - 185
      - ceq_eq
      - data
      - ``{SLICE_W{1'b0}};``
@@ -844,7 +844,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_eq (test random runs with gaps failed)
    * - M54
      - ``rtl/ceq/kpd_ceq_eq.v``
-     - 205
+     - 204
      - ceq_eq
      - data
      - ``high_carry = row_sum[SLICE_W-1:LANE_SELECT_W] + row_carry[SLICE_W-1:LANE_SELECT_W] +``
@@ -854,7 +854,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_eq (test random runs with gaps failed)
    * - M55
      - ``rtl/ceq/kpd_ceq_eq.v``
-     - 312
+     - 328
      - ceq_eq
      - data
      - ``prod_iq_reg[SLICES*lane+2] <= lane_product(h_i, y_q_high, 1'b1);``
@@ -864,7 +864,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - killed by test-ceq_eq (test random runs with gaps failed)
    * - M56
      - ``rtl/ceq/kpd_ceq_eq.v``
-     - 426
+     - 439
      - ceq_eq
      - control
      - ``end else if (t_wide < T_LOW) begin``
@@ -874,7 +874,7 @@ Rows are appended by the draw. The status of a new row is ``not yet run``.
      - equivalent: dv/mutants/M56.sby (miter ceq_eq_miter.sv), k-induction shows every register and output of kpd_ceq_eq equal, because at t_wide = T_LOW both branches store T_LOW
    * - M57
      - ``rtl/ceq/kpd_ceq_eq.v``
-     - 444
+     - 457
      - ceq_eq
      - data
      - ``if (llr_full > LLR_HIGH) llr_reg[part] <= LLR_HIGH[LLR_W-1:0];``

@@ -130,10 +130,10 @@ mutants-proof-M56:
 	mkdir -p $(MUTANT_PROOFS)/M56/ceq
 	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M56/ceq/
 	cp $(ROOT)/rtl/ceq/kpd_ceq_eq.v $(MUTANT_DIR)/ceq_eq_miter.sv $(MUTANT_DIR)/M56.sby $(MUTANT_PROOFS)/M56/
-	sed -e "426s/end else if (t_wide < T_LOW) begin/end else if (t_wide <= T_LOW) begin/" \
+	sed -e "439s/end else if (t_wide < T_LOW) begin/end else if (t_wide <= T_LOW) begin/" \
 	  -e 's/^module kpd_ceq_eq (/module kpd_ceq_eq_mutant (/' \
 	  $(ROOT)/rtl/ceq/kpd_ceq_eq.v > $(MUTANT_PROOFS)/M56/mutant.v
-	sed -n 426p $(MUTANT_PROOFS)/M56/mutant.v | grep -q "end else if (t_wide <= T_LOW) begin"
+	sed -n 439p $(MUTANT_PROOFS)/M56/mutant.v | grep -q "end else if (t_wide <= T_LOW) begin"
 	$(call sby_check,$(MUTANT_PROOFS)/M56,M56)
 
 mutants-proof-M57:
@@ -141,10 +141,10 @@ mutants-proof-M57:
 	mkdir -p $(MUTANT_PROOFS)/M57/ceq
 	cp $(ROOT)/rtl/ceq/kpd_ceq_defs.vh $(MUTANT_PROOFS)/M57/ceq/
 	cp $(ROOT)/rtl/ceq/kpd_ceq_eq.v $(MUTANT_DIR)/ceq_eq_miter.sv $(MUTANT_DIR)/M57.sby $(MUTANT_PROOFS)/M57/
-	sed -e "444s/if (llr_full > LLR_HIGH) llr_reg/if (llr_full >= LLR_HIGH) llr_reg/" \
+	sed -e "457s/if (llr_full > LLR_HIGH) llr_reg/if (llr_full >= LLR_HIGH) llr_reg/" \
 	  -e 's/^module kpd_ceq_eq (/module kpd_ceq_eq_mutant (/' \
 	  $(ROOT)/rtl/ceq/kpd_ceq_eq.v > $(MUTANT_PROOFS)/M57/mutant.v
-	sed -n 444p $(MUTANT_PROOFS)/M57/mutant.v | grep -q "if (llr_full >= LLR_HIGH) llr_reg\[part\] <= LLR_HIGH\[LLR_W-1:0\];"
+	sed -n 457p $(MUTANT_PROOFS)/M57/mutant.v | grep -q "if (llr_full >= LLR_HIGH) llr_reg\[part\] <= LLR_HIGH\[LLR_W-1:0\];"
 	$(call sby_check,$(MUTANT_PROOFS)/M57,M57)
 
 # The LDPC decoder's proofs. M65 and M69 share the miter of the job unit,
