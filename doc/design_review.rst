@@ -74,7 +74,7 @@ First review
      - Pass 1 could not meet its budget with a one-bit divider, and beats of the previous slot were held while it ran.
      - medium
      - Only uncovered beats are held, only during pass 1. The divider is radix 4 and Y is computed once per CORESET and tick.
-     - Top level ``plan_commit_symbol13`` and ``make perf-plan`` (3,923 cycles to the last publish).
+     - Top level ``plan_commit_symbol13`` and ``make perf-plan`` (2,922 cycles to the last publish, 3,048 in its worst case ``plan_worst``).
    * - 12
      - An occasion that starts inside a window and ends after it is dropped.
      - low

@@ -16,7 +16,7 @@ reported but does not fail the run.
      - Reason
    * - synthesis-margin
      - weakness
-     - ``make synth`` of the whole block meets 450 MHz on the release RTL with 16.2 ps to spare on the netlist and 5 ps on the estimate with wires and clock tree, short of the 100 ps and 50 ps that a safe margin needs. Two attempts restructured the decoder's sorter-to-partial-sum path and the gather walk path. Both paths then kept at least 53.0 ps and 242.2 ps, but synthesis turned the freed time into area (8.7 % less) and the whole block missed by 47.1, 11.6 and 32.1 ps in three runs on paths in ``kpd_llrbuf``, ``kpd_rr`` and ``kpd_sched`` whose RTL had not changed. Those changes were therefore not taken, and the release RTL stands. A flow setting that holds timing margin in synthesis kept the estimate at 114 to 123 ps in three runs but left the netlist between 25.3 and 115.4 ps, so a margin needs that setting together with shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc``. It does not block the release, because every unit's layout (``make pnr``) closes with at least 70.5 ps of setup slack at WC, but a change anywhere in the block must be followed by ``make synth``.
+     - ``make synth`` of the whole block meets 450 MHz on the current RTL with 63.4 ps to spare on the netlist (worst path in ``kpd_llrbuf``) and 3 ps on the estimate with wires and clock tree, short of the 100 ps and 50 ps that a safe margin needs. Two attempts restructured the decoder's sorter-to-partial-sum path and the gather walk path. Both paths then kept at least 53.0 ps and 242.2 ps, but synthesis turned the freed time into area (8.7 % less) and the whole block missed by 47.1, 11.6 and 32.1 ps in three runs on paths in ``kpd_llrbuf``, ``kpd_rr`` and ``kpd_sched`` whose RTL had not changed. Those changes were therefore not taken, and the release RTL stands. A flow setting that holds timing margin in synthesis kept the estimate at 114 to 123 ps in three runs but left the netlist between 25.3 and 115.4 ps, so a margin needs that setting together with shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc``. It does not block the release, because every unit's layout (``make pnr``) closes with at least 70.5 ps of setup slack at WC, but a change anywhere in the block must be followed by ``make synth``.
    * - bler-reference
      - weakness
      - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``). It does not block the release, because the model is within 0.25 dB of both references at every point.
@@ -32,6 +32,18 @@ reported but does not fail the run.
    * - gls-port-level
      - weakness
      - The netlist test (``make gls``) sees the synthesized block at its ports only. It runs without the bound checker, the internal channel checks and the timing checks of the top-level testbench, matches results within a drain in any order, and takes 15 of the 29 cases (the others reset the block mid-run or read registers that only the running model predicts). Unknown values are checked only by ``make gls-reset``, which runs no traffic. It does not block the release, because each routed unit is proved equal to its RTL (``make equiv``), and the RTL runs every check.
+   * - plan-copy-wait
+     - weakness
+     - Pass 1 waits at a cell whose COMMIT copy has not ended, at most about 260 cycles plus the cycles the planner's own reads take from the copy, and pass 2 of other cells does not run during that wait. No target measures this case, and ``make perf-occasion`` and ``make perf-occupancy`` gave the same figures as before the copies overlapped pass 1.
+   * - plan-pass2-duration
+     - weakness
+     - In the ``plan_worst`` case of ``make perf-plan``, with M_MAX raised to 63 at mu 0 to 2, pass 2 takes about 52,400 cycles a cell, so the four cells take about 214,000 cycles, longer than a mu = 2 slot (112,500 cycles). A tick that arrives while pass 2 of its cell still runs waits for it, and with ticks 56,250 cycles apart the last window of such a tick came 5,964 cycles after it. The Plan budget of the specification is met from a tick that finds the planner idle (3,048 cycles), and no budget covers pass 2. The same case at the reset limits was not measured.
+   * - llrbuf-cancel-record-wrap
+     - weakness
+     - Found by reading. A cell remembers the cancelled windows of its last two slots with a cancel, keyed by slot number alone. If no later slot of the cell cancels a window, a record outlives a frame wrap, and a beat of the same slot number and symbol in a later frame that no live window covers is dropped silently where it should raise INPUT_UNPLANNED. Only the error count is affected, never a stored LLR or a result.
+   * - input-framing-causes
+     - weakness
+     - Found by reading the RTL. ``kpd_llrbuf`` also raises INPUT_FRAMING for a malformed beat (``re`` of 9 or more, ``nre`` of 0 or above 8, a PRB above 274, or a beat that runs past PRB 274). The INPUT_FRAMING row of ``interface.rst`` names broken REG continuity only, so a reader of the interface cannot predict these events.
    * - formal_ceq_fault_order_skip_reorder
      - test
      - The planted fault that lets an output entry of ``kpd_ceq_pack`` skip ahead of an older one in the RAM is not caught by the order proof of ``make formal-ceq``. The RAM is first written about 25 cycles after reset, and the fault runs stop at a depth of 24 cycles, which a run reaches in about 4 minutes (``ceq_formal.rst``). The simulator form of the same property catches it (``make formal-ceq-sim``), and every top-level test and seed compares the output order with the model.
@@ -46,16 +58,16 @@ reported but does not fail the run.
      - The same with runs of one PRB: 153 beats in 186 cycles (``make test-ceq_pack``), for the same reason.
    * - ceq-synthesis-margin
      - weakness
-     - ``make synth-ceq`` meets 450 MHz with no negative slack, but its estimate with wires and port buffers has stayed between 0 and 3 ps over the last runs, set by the APB read data from ``kpd_ceq_cfg`` to ``s_apb_prdata`` with its 666 ps output budget. Synthesis turns spare time into area, so the netlist slack (19.6 to 66.3 ps in the last runs) also moves from run to run. It does not block the release, because every routed unit has at least 159.6 ps of setup slack at WC (``make pnr-ceq``), ``kpd_ceq_cfg`` 347.0 ps with the same port budget, but a change anywhere in the block must be followed by ``make synth-ceq``.
+     - ``make synth-ceq`` meets 450 MHz with 47.5 ps to spare on the netlist, but its estimate with wires and port buffers has stayed between 0 and 7 ps over the last runs, set by the APB read data from ``kpd_ceq_cfg`` to ``s_apb_prdata`` with its 666 ps output budget. Synthesis restructures the block with every change: after a one-register change in ``kpd_ceq_in`` the netlist of the unchanged ``kpd_ceq_eq`` missed by 80.4 ps, until the antenna select of its stage 2 was moved into stage 1. ``kpd_ceq_est`` (47.5 ps) and ``kpd_ceq_noise`` (52.6 ps) are now the closest units. It does not block the release, because every routed unit has at least 178.1 ps of setup slack at WC (``make pnr-ceq``), but a change anywhere in the block must be followed by ``make synth-ceq``.
    * - ceq-regression-saturation
      - weakness
      - In the 500 random seeds of ``make regress-ceq-cov`` about three quarters of the LLRs checked are at ±31, and in 185 seeds at least 95 % are, as the generator draws its SNR, amplitude and LLR_SCALE. A saturated LLR still checks the sign and the saturation count, but not the arithmetic below it. It does not block the release, because the directed scenarios, the unit benches and the chain test run at moderate scales and compare every LLR with the model.
    * - ceq-regression-gaps
      - weakness
      - The random seeds never hit the cover points ``ceq_marker_no_prb`` and ``ceq_reset_mid_run``, draw beat gaps of at most three cycles and use DMRS reference point 1 only on CORESET 0. Directed scenarios cover each of these (``make coverage-ceq``).
-   * - ceq-enable-during-hold
+   * - ceq-commit-during-hold
      - weakness
-     - Found by reading, not by a test. When CTRL.ENABLE is written while a run's first beat is held at the input for its cell's noise update, the RTL decides whether to drop the run when the beat leaves the hold, and the model when the beat was taken, so the two can disagree about that one run. No test writes CTRL.ENABLE during such a hold. Software changes CTRL.ENABLE only while the stream is idle, as the interface describes.
+     - Found by reading, not by a test. While the first beat of a run is held at the input for its cell's noise update, ``kpd_ceq_in`` keeps a copy at once of that cell (COMMIT pending and no previous run) waiting until the beat leaves, also when the held run does not count (taken with CTRL.ENABLE clear or the cell disabled). The specification makes such a copy in the cycle after the COMMIT write. A clear of CTRL.ENABLE during the hold forgets the held run, so a COMMIT written in the same hold is then copied as the beat leaves, where the specification says a COMMIT written during the hold waits for the next slot boundary. The scenarios ``enable_clear_during_hold`` and ``enable_set_during_hold`` write COMMIT only after the hold. Software that writes COMMIT while the stream of the cell is idle never meets either case.
    * - ceq-copy-at-once-timing
      - weakness
      - Found by reading, not by a test. The model applies the copy that a COMMIT makes for a cell without a previous run at its next APB access or run start, and the RTL in the cycle after the COMMIT write. If the ``tlast`` beat of a dropped run falls between the two, the model and the RTL could use different ``alpha`` values for that update. No test has produced the case.
