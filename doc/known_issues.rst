@@ -16,7 +16,7 @@ reported but does not fail the run.
      - Reason
    * - synthesis-margin
      - weakness
-     - ``make synth`` of the whole block meets 450 MHz on the current RTL with 63.4 ps to spare on the netlist (worst path in ``kpd_llrbuf``) and 3 ps on the estimate with wires and clock tree, short of the 100 ps and 50 ps that a safe margin needs. Two attempts restructured the decoder's sorter-to-partial-sum path and the gather walk path. Both paths then kept at least 53.0 ps and 242.2 ps, but synthesis turned the freed time into area (8.7 % less) and the whole block missed by 47.1, 11.6 and 32.1 ps in three runs on paths in ``kpd_llrbuf``, ``kpd_rr`` and ``kpd_sched`` whose RTL had not changed. Those changes were therefore not taken, and the release RTL stands. A flow setting that holds timing margin in synthesis kept the estimate at 114 to 123 ps in three runs but left the netlist between 25.3 and 115.4 ps, so a margin needs that setting together with shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc``. It does not block the release, because every unit's layout (``make pnr``) closes with at least 70.5 ps of setup slack at WC, but a change anywhere in the block must be followed by ``make synth``.
+     - ``make synth`` of the whole block meets 450 MHz on the current RTL with 63.4 ps to spare on the netlist (worst path in ``kpd_llrbuf``) and 3 ps on the estimate with wires and clock tree, short of the 100 ps and 50 ps that a safe margin needs. Two attempts restructured the decoder's sorter-to-partial-sum path and the gather walk path. Both paths then kept at least 53.0 ps and 242.2 ps, but synthesis turned the freed time into area (8.7 % less) and the whole block missed by 47.1, 11.6 and 32.1 ps in three runs on paths in ``kpd_llrbuf``, ``kpd_rr`` and ``kpd_sched`` whose RTL had not changed. Those changes were therefore not taken, and the release RTL stands. A flow setting that holds timing margin in synthesis kept the estimate at 114 to 123 ps in three runs but left the netlist between 25.3 and 115.4 ps, so a margin needs that setting together with shorter paths in ``kpd_rr``, ``kpd_sched``, ``kpd_llrbuf`` and ``kpd_crc``. It does not block the release, because every unit's layout (``make pnr``) closes with at least 129.9 ps of setup slack at WC, but a change anywhere in the block must be followed by ``make synth``.
    * - bler-reference
      - weakness
      - py3gpp has no list decoder, so ``make bler`` compares against Sionna's list-8 decoder and the project's own. Sionna's keeps only two alternatives a path at rate-1 nodes, so it is slightly weaker than an exact list-8 decoder (``bler.rst``). It does not block the release, because the model is within 0.25 dB of both references at every point.

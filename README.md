@@ -126,8 +126,10 @@ in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
-Each figure names the make target that measured it, on the release RTL. The
-customer's target is in the third column.
+Each figure names the make target that measured it, on the current RTL:
+release 1.0 with the plan-time and cancel-record fixes in `kpd_cfg`,
+`kpd_plan` and `kpd_llrbuf`. Rows marked 1.0 were measured on release 1.0
+and not again. The customer's target is in the third column.
 
 | Figure | Result | Target | Target of `make` |
 |---|---|---|---|
@@ -135,16 +137,16 @@ customer's target is in the third column.
 | mu = 3 occasion, 20 decodes at N = 512, last result after the CORESET's last LLR | 6,158 cycles | 7,600 | `perf-occasion` |
 | Four mu = 3 cells at their limits, 64 slots, skewed ticks, one window per cell and slot | 42.8 % of cycles with a decode in flight, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
 | The same with four windows per cell and slot | 50.3 %, TREADY never low | under 60 %, no backpressure | `perf-occupancy` |
-| Four simultaneous ticks with COMMIT to the last window published | 3,923 cycles | 4,000 | `perf-plan` |
-| Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | 0.014, 0.004, -0.012 dB | 0.25 dB | `bler` |
-| The same gap to the project's own floating-point list-8 decoder | 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
+| Four simultaneous ticks with COMMIT to the last window published | 2,922 cycles; 3,048 in the worst case (`plan_worst`: cells at mu 0 to 2, each with three interleaved CORESETs and ten sets on all 14 symbols, 16 windows) | 4,000 | `perf-plan` |
+| Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | 1.0: 0.014, 0.004, -0.012 dB | 0.25 dB | `bler` |
+| The same gap to the project's own floating-point list-8 decoder | 1.0: 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | 99.7 % (1,023 of 1,026), 99.8 % (1,057 of 1,059) | 90 % | `coverage` |
-| Constrained-random regression, seeds 1 to 500 | 500 passed, 0 failed | every seed passes | `regress` |
+| Constrained-random regression, seeds 1 to 500 | 1.0: 500 passed, 0 failed | every seed passes | `regress` |
 | `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,774 passed and 1 failed (the known failures of `doc/known_issues.rst` apart), in 64 minutes on an 8-core machine shared with synthesis and coverage runs. The failure was the equivalence proof of mutant M28, whose solver processes were stopped for lack of memory while a synthesis of the whole LDPC decoder ran beside it; run again alone on the same clone, it passed | every check passes | `check` |
-| Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +16.2 ps; +5 ps | no negative slack | `synth` |
-| Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 70.5 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`) | every unit | `pnr` |
-| Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size) | every unit | `equiv` |
-| Main path on the synthesized block with the cell models | passes, its DCI matches the model | passes | `gls` |
+| Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +63.4 ps; +3 ps | no negative slack | `synth` |
+| Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 129.9 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` laid out again, the other five from 1.0 | every unit | `pnr` |
+| Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` again, the other five from 1.0 | every unit | `equiv` |
+| Main path on the synthesized block with the cell models | passes, its DCI matches the model (7,695 cycles) | passes | `gls` |
 | Control outputs after reset from unknown values (`s_apb_pready`, `s_apb_pslverr`, `s_axis_llr_tready`, `m_axis_dci_tvalid`, `m_axis_dci_tlast`, `irq`) | known in all 818 cycles after `rst_n` and `CTRL.DP_RESET` | known | `gls-reset` |
 
 ### Layout
@@ -165,8 +167,7 @@ timed by `make synth` only.
   netlist. Its global placement did not finish in 10 minutes on 4 cores,
   and a proof of its synthesized netlist gave no answer within an hour.
 - `make gls` runs the main-path case only. Fourteen more cases passed by
-  hand on the netlist of the RTL before the last fixes, and were not run
-  again on the release netlist. Cases that reset the block mid-run or read registers
+  hand on an earlier netlist of release 1.0, and were not run again. Cases that reset the block mid-run or read registers
   that only the running model predicts are not run on the netlist.
 - py3gpp 0.6.0 has no list decoder (its polar decoder is plain SC) and no
   puncturing or shortening in its rate matching, so the testbench and the
@@ -235,8 +236,10 @@ Features:
   passed on, behind an output FIFO in the RAM wrapper with credit-based flow
   control.
 
-Measured results on the release RTL (each figure names the make target that
-measured it):
+Measured results on the current RTL, release 1.0 with the CTRL.ENABLE fix in
+`kpd_ceq_in` and the antenna select of `kpd_ceq_eq` moved into its first
+stage (each figure names the make target that measured it). Rows marked 1.0
+were measured on release 1.0 and not again.
 
 | Figure | Result | Target | Target of `make` |
 |---|---|---|---|
@@ -244,23 +247,23 @@ measured it):
 | Run end to last LLR beat | at most 41 cycles | 64 | `perf-ceq-latency` |
 | Four mu = 3 cells, 3-symbol CORESETs of 270 PRBs, four antennas, symbol by symbol: last input beat to last LLR of the symbol | at most 40 cycles, `tready` never low | 64 | `perf-ceq-load` |
 | Chain into `kpd_top`: DCIs found by the engine, two cells with two and four antennas, multipath and noise | 38 of 38, none unexpected | every DCI | `test-ceq-chain` |
-| Top-level scenarios (every setting, error row, COMMIT case and reset of the test plan), each LLR compared with the model | 38 passed, 0 failed, under Verilator and the simulator | every scenario passes | `test-ceq-top`, `test-ceq-top-sim` |
+| Top-level scenarios (every setting, error row, COMMIT case and reset of the test plan, CTRL.ENABLE written while a first beat is held), each LLR compared with the model | 40 passed, 0 failed, under Verilator and the simulator | every scenario passes | `test-ceq-top`, `test-ceq-top-sim` |
 | Constrained-random seeds 1 to 20 | 20 passed, 0 failed | every seed passes | `regress-ceq-ci` |
-| Constrained-random seeds 1 to 500, with coverage | 500 passed, 0 failed; 98.7 % of lines, 99.0 % of branches, 25 of 27 cover points (the other two by directed scenarios) | every seed passes | `regress-ceq-cov SEEDS=500` |
+| Constrained-random seeds 1 to 500, with coverage | 1.0: 500 passed, 0 failed; 98.7 % of lines, 99.0 % of branches, 25 of 27 cover points (the other two by directed scenarios) | every seed passes | `regress-ceq-cov SEEDS=500` |
 | Line and branch coverage of `rtl/ceq` | 98.7 % (302 of 306), 99.3 % (413 of 416), all 27 cover points | 90 % | `coverage-ceq` |
 | Mutants of the block (30 rows) | 25 killed; the other 5 proved equivalent by induction (`doc/mutants.rst`), none waived | every row killed or proved equivalent | `mutants-ci`, `mutants-proofs` |
 | Proofs of credits, output order and whole-PRB release (reduced model) | 6 properties unbounded, the rest bounded at depth 14 and 15; 5 of 6 planted faults caught | see `doc/ceq_formal.rst` | `formal-ceq` |
-| Worst setup slack at 450 MHz, slow corner, after synthesis of `kpd_ceq_top` (netlist; estimate with wires and clock tree), clock not relaxed | +65.3 ps; +2 ps | no negative slack | `synth-ceq` |
-| Units routed with no unrouted net, no DRC violation, no negative setup or hold slack at WC and BC, and both port delays on every port | 7 of 7 (worst: 159.6 ps setup at WC in `kpd_ceq_eq`, 19.1 ps hold at BC in `kpd_ceq_in`); `kpd_ceq_in` and `kpd_ceq_est` at two antennas | every unit | `pnr-ceq` |
-| Routed unit netlists proved equal to their RTL | 7 of 7 | every unit | `equiv-ceq` |
-| `backpressure_random` (four cells, 1/2/4 antennas, both granularities, every W) on the synthesized block, each LLR compared with the model | passes in two states and in four states from unknown values | passes | `gls-ceq`, `gls-ceq-sim` |
+| Worst setup slack at 450 MHz, slow corner, after synthesis of `kpd_ceq_top` (netlist; estimate with wires and clock tree), clock not relaxed | +47.5 ps; +3 ps | no negative slack | `synth-ceq` |
+| Units routed with no unrouted net, no DRC violation, no negative setup or hold slack at WC and BC, and both port delays on every port | 7 of 7 (worst: 178.1 ps setup at WC in `kpd_ceq_noise`, 19.1 ps hold at BC in `kpd_ceq_eq`); `kpd_ceq_in` and `kpd_ceq_est` at two antennas; `kpd_ceq_in` and `kpd_ceq_eq` laid out again, the other five from 1.0 | every unit | `pnr-ceq` |
+| Routed unit netlists proved equal to their RTL | 7 of 7 (`kpd_ceq_in` and `kpd_ceq_eq` again, the other five from 1.0) | every unit | `equiv-ceq` |
+| `backpressure_random` (four cells, 1/2/4 antennas, both granularities, every W) on the synthesized block, each LLR compared with the model | passes in two states and in four states from unknown values (10,146 cycles, 1,560 LLR beats) | passes | `gls-ceq`, `gls-ceq-sim` |
 | Control outputs and register reset values after reset from unknown values (`s_apb_pready`, `s_apb_pslverr`, `s_apb_prdata`, `s_axis_re_tready`, `m_axis_llr_tvalid`, `m_axis_llr_tlast`, `irq`) | known in all 1,477 cycles watched, 80 reads correct | known | `gls-ceq-reset` |
-| Gap at 1 % BLER of the fixed-point chain to the floating-point estimator and list-8 decoder (K = 76, E = 432; 1, 2 and 4 antennas; AWGN and three taps; both precoder granularities) | at most 0.097 dB over the 12 configurations (`doc/ceq_accuracy.rst`) | 0.25 dB | `ceq-accuracy` |
-| Loss of the fixed-point chain to a receiver with the true channel and noise variance, same set-up | 1.3 to 3.4 dB (no target; the estimate is noise-limited at these Es/N0) | none | `ceq-accuracy` |
-| LLR_SCALE reset value | 0x0800, the value of least mean Es/N0 at 1 % BLER in the sweep (flat within 0.03 dB from 0x05A8 to 0x1000) | chosen by the run | `ceq-accuracy` |
+| Gap at 1 % BLER of the fixed-point chain to the floating-point estimator and list-8 decoder (K = 76, E = 432; 1, 2 and 4 antennas; AWGN and three taps; both precoder granularities) | 1.0: at most 0.097 dB over the 12 configurations (`doc/ceq_accuracy.rst`) | 0.25 dB | `ceq-accuracy` |
+| Loss of the fixed-point chain to a receiver with the true channel and noise variance, same set-up | 1.0: 1.3 to 3.4 dB (no target; the estimate is noise-limited at these Es/N0) | none | `ceq-accuracy` |
+| LLR_SCALE reset value | 1.0: 0x0800, the value of least mean Es/N0 at 1 % BLER in the sweep (flat within 0.03 dB from 0x05A8 to 0x1000) | chosen by the run | `ceq-accuracy` |
 
 `kpd_ceq_in` (41,603 cells whole) and `kpd_ceq_est` (77,368) are laid out
-with two of the four antennas, and `kpd_ceq_eq` (54,970) whole, because its
+with two of the four antennas, and `kpd_ceq_eq` (54,981) whole, because its
 combiner names antennas 2 and 3 and has no smaller size that keeps its
 structure. `syn/README.rst` gives the layouts, the full-size runs of the two
 reduced units and the equivalence results.
