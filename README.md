@@ -140,9 +140,9 @@ and not again. The customer's target is in the third column.
 | Four simultaneous ticks with COMMIT to the last window published | 2,922 cycles; 3,048 in the worst case (`plan_worst`: cells at mu 0 to 2, each with three interleaved CORESETs and ten sets on all 14 symbols, 16 windows) | 4,000 | `perf-plan` |
 | Gap at 1 % BLER to Sionna's floating-point list-8 decoder (K = 36/E = 216, K = 76/E = 432, K = 164/E = 864) | 1.0: 0.014, 0.004, -0.012 dB | 0.25 dB | `bler` |
 | The same gap to the project's own floating-point list-8 decoder | 1.0: 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
-| Line and branch coverage of the RTL | 99.7 % (1,023 of 1,026), 99.8 % (1,057 of 1,059) | 90 % | `coverage` |
+| Line and branch coverage of the RTL | 99.7 % (1,032 of 1,035), 99.8 % (1,055 of 1,057), all 62 cover points | 90 % | `coverage` |
 | Constrained-random regression, seeds 1 to 500 | 1.0: 500 passed, 0 failed | every seed passes | `regress` |
-| `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,774 passed and 1 failed (the known failures of `doc/known_issues.rst` apart), in 64 minutes on an 8-core machine shared with synthesis and coverage runs. The failure was the equivalence proof of mutant M28, whose solver processes were stopped for lack of memory while a synthesis of the whole LDPC decoder ran beside it; run again alone on the same clone, it passed | every check passes | `check` |
+| `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,808 passed, 0 failed (the known failures of `doc/known_issues.rst` apart), in 42 minutes through `.ci/run` on a clean clone on an 8-core machine | every check passes | `check` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +63.4 ps; +3 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 129.9 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` laid out again, the other five from 1.0 | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` again, the other five from 1.0 | every unit | `equiv` |
@@ -250,7 +250,7 @@ were measured on release 1.0 and not again.
 | Top-level scenarios (every setting, error row, COMMIT case and reset of the test plan, CTRL.ENABLE written while a first beat is held), each LLR compared with the model | 40 passed, 0 failed, under Verilator and the simulator | every scenario passes | `test-ceq-top`, `test-ceq-top-sim` |
 | Constrained-random seeds 1 to 20 | 20 passed, 0 failed | every seed passes | `regress-ceq-ci` |
 | Constrained-random seeds 1 to 500, with coverage | 1.0: 500 passed, 0 failed; 98.7 % of lines, 99.0 % of branches, 25 of 27 cover points (the other two by directed scenarios) | every seed passes | `regress-ceq-cov SEEDS=500` |
-| Line and branch coverage of `rtl/ceq` | 98.7 % (302 of 306), 99.3 % (413 of 416), all 27 cover points | 90 % | `coverage-ceq` |
+| Line and branch coverage of `rtl/ceq` | 98.7 % (304 of 308), 99.3 % (411 of 414), all 27 cover points | 90 % | `coverage-ceq` |
 | Mutants of the block (30 rows) | 25 killed; the other 5 proved equivalent by induction (`doc/mutants.rst`), none waived | every row killed or proved equivalent | `mutants-ci`, `mutants-proofs` |
 | Proofs of credits, output order and whole-PRB release (reduced model) | 6 properties unbounded, the rest bounded at depth 14 and 15; 5 of 6 planted faults caught | see `doc/ceq_formal.rst` | `formal-ceq` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of `kpd_ceq_top` (netlist; estimate with wires and clock tree), clock not relaxed | +47.5 ps; +3 ps | no negative slack | `synth-ceq` |
