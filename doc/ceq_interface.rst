@@ -378,7 +378,9 @@ The copy takes effect at the cell's next slot boundary in the stream, the
 same model as the engine's COMMIT at its next tick: just before the first
 run of the cell whose slot differs from the slot of the cell's previous run.
 If the cell has had no run since it was last enabled (or since CTRL.ENABLE
-was set), the copy takes effect at once, one cycle after the write.
+was set), the copy takes effect at once, one cycle after the write. While a
+first beat of the cell is held at the input, the copy waits until the cycle
+after the beat leaves the hold.
 
 Only runs of an enabled cell while CTRL.ENABLE is set count as the cell's
 runs here. This includes runs dropped for an invalid descriptor. A COMMIT
@@ -408,7 +410,8 @@ Requests that meet
        shadow bank for the next copy.
    * - COMMIT written while a run of the cell is open
      - The run finishes with the settings it started with. The copy waits
-       for the slot boundary.
+       for the slot boundary, or takes effect at once if the cell has no
+       previous run because CTRL.ENABLE was cleared since.
    * - A run of a cell whose noise update is pending
      - The run's first beat is taken and held at the input. ``tready`` stays
        low from the next beat until the update is done.

@@ -391,12 +391,15 @@ taken in cycle ``b`` triggers the copy of its cell in cycle ``b + 1`` when
 COMMIT is pending in cycle ``b + 1`` (a COMMIT write that completed in cycle
 ``b`` or earlier) and the cell has had a run with a different slot. The run
 then uses the new active bank. A cell with a pending COMMIT and no previous
-run is copied in the cycle after the COMMIT write. A first beat that is held
-at the input for its cell's update was still taken in cycle ``b``, so its
-run already counts, and a COMMIT written during the hold waits for the next
-slot boundary. CTRL.ENABLE is judged at the same point. A CTRL write that
-completes in cycle ``b`` comes before the first beat, and a write during the
-hold does not change whether the run is processed. The previous run is
+run is copied in the cycle after the COMMIT write. While a first beat of
+the cell is held at the input, the copy waits until the cycle after the beat
+leaves the hold. A first beat that is held at the input for its cell's
+update was still taken in cycle ``b``, so its run already counts, and a
+COMMIT written during the hold waits for the next slot boundary, unless
+CTRL.ENABLE is cleared during the hold, when it is copied in the cycle
+after the beat leaves. CTRL.ENABLE is judged at the same point. A CTRL write
+that completes in cycle ``b`` comes before the first beat, and a write during
+the hold does not change whether the run is processed. The previous run is
 forgotten when CTRL.ENABLE is cleared, a clear during the hold included, and
 when the cell is disabled in the active bank.
 

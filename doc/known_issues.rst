@@ -65,9 +65,6 @@ reported but does not fail the run.
    * - ceq-regression-gaps
      - weakness
      - The random seeds never hit the cover points ``ceq_marker_no_prb`` and ``ceq_reset_mid_run``, draw beat gaps of at most three cycles and use DMRS reference point 1 only on CORESET 0. Directed scenarios cover each of these (``make coverage-ceq``).
-   * - ceq-commit-during-hold
-     - weakness
-     - Found by reading, not by a test. While the first beat of a run is held at the input for its cell's noise update, ``kpd_ceq_in`` keeps a copy at once of that cell (COMMIT pending and no previous run) waiting until the beat leaves, also when the held run does not count (taken with CTRL.ENABLE clear or the cell disabled). The specification makes such a copy in the cycle after the COMMIT write. A clear of CTRL.ENABLE during the hold forgets the held run, so a COMMIT written in the same hold is then copied as the beat leaves, where the specification says a COMMIT written during the hold waits for the next slot boundary. The scenarios ``enable_clear_during_hold`` and ``enable_set_during_hold`` write COMMIT only after the hold. Software that writes COMMIT while the stream of the cell is idle never meets either case.
    * - ceq-copy-at-once-timing
      - weakness
      - Found by reading, not by a test. The model applies the copy that a COMMIT makes for a cell without a previous run at its next APB access or run start, and the RTL in the cycle after the COMMIT write. If the ``tlast`` beat of a dropped run falls between the two, the model and the RTL could use different ``alpha`` values for that update. No test has produced the case.
