@@ -6,7 +6,8 @@ ports and checks them against a bit-true reference (the C++ model, a Python
 model of the unit or py3gpp), with the unit's bound checker from ``dv/sva``
 watching its interfaces. The top-level harness then runs whole slots through
 ``kpd_top`` from JSON scenarios in ``dv/tests/cases`` and compares every DCI
-on the result port with the model. Behaviour is defined in
+on the result port with the model, with the checkers of ``kpd_top`` and
+``kpd_cfg`` bound. Behaviour is defined in
 ``specification.rst`` and the ports and registers in ``interface.rst``.
 
 Tests are named by bench and test, for example ``llrbuf/framing`` is the
@@ -72,6 +73,9 @@ Configuration and registers
      - ``cfg_apb_wait_shadow``, ``cfg_apb_wait_active``
    * - COMMIT copy at the tick, commit and tick in one cycle
      - ``cfg/copy_at_tick``, ``cfg/commit_race``
+     -
+   * - A cell ticks again while the COMMIT copy of its taken tick still runs, alone or behind the copies of three other cells
+     - ``top/commit_copy_second_tick``, ``top/commit_copy_second_tick_four``
      -
    * - Ticks, disabled cells, grouped ticks, TICK_OVERRUN
      - ``cfg/disabled_cells``, ``cfg/grouped_ticks``, ``cfg/tick_overrun``

@@ -85,19 +85,33 @@ module kpd_cfg_checker (
       plan_req_valid |-> (plan_req_cells & ~tick_pending) == 0)
   else $error("offered cell not shown in tick_pending");
 
-  // A request may be offered while copies of its cells still run, but only
-  // once the planner holds no earlier request of those cells, and the planner
-  // is told to wait for each of those copies.
-  reg  request_waiting_reg;
-  wire request_new = plan_req_valid && !request_waiting_reg;
+  // Cells whose pending or running copy was there when a request of the cell
+  // was offered. Such a copy belongs to that request, which the planner waits
+  // for, and a later request of the cell may be offered while it runs.
+  reg  [`KPD_CELLS-1:0] offered_copy_reg;
+  reg                   request_waiting_reg;
+  wire                  request_new = plan_req_valid && !request_waiting_reg;
 
   always @(posedge clk) request_waiting_reg <= rst_n && plan_req_valid && !plan_req_ready;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offered_copy_reg <= {`KPD_CELLS{1'b0}};
+    end else begin
+      offered_copy_reg <= (offered_copy_reg |
+          ({`KPD_CELLS{request_new}} & plan_req_cells & copy_cells)) & ~commit_done;
+    end
+  end
+
+  // A request is not offered while a copy of its cells waits for an earlier
+  // request of the cell, that is, a copy that no offered request holds while
+  // the planner still has an earlier request of the cell.
   a_request_copy_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_new |-> (plan_req_cells & copy_cells & plan_busy) == 0)
-  else $error("request offered with a copy while an earlier request of its cell is planned");
+      request_new |-> (plan_req_cells & copy_cells & plan_busy & ~offered_copy_reg) == 0)
+  else $error("request offered with a copy that waits for an earlier request of its cell");
 
+  // Every copy that a request is offered with is one the planner waits for.
   a_request_copy_shown :
   assert property (@(posedge clk) disable iff (!rst_n)
       request_new |-> (plan_req_cells & copy_cells & ~act_copy_cells) == 0)
@@ -131,18 +145,6 @@ module kpd_cfg_checker (
   a_one_active_user :
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_act_we && apb_act_en))
   else $error("APB read and copy write on the active port together");
-
-  // cells whose copy belongs to a request already offered
-  reg [`KPD_CELLS-1:0] offered_copy_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      offered_copy_reg <= {`KPD_CELLS{1'b0}};
-    end else begin
-      offered_copy_reg <= (offered_copy_reg |
-          ({`KPD_CELLS{request_new}} & plan_req_cells & copy_cells)) & ~commit_done;
-    end
-  end
 
   // COMMIT
   genvar cell_index;

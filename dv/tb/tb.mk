@@ -14,7 +14,7 @@ TB_CPP       := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_case.cpp $(TB_DIR)/tb_ref.cpp
 TB_CFLAGS    := -std=c++17 -I$(ROOT)/dv/model -I$(TB_DIR) -I$(ROOT)/sw
 TB_UNIT_DIRS := common tables top cfg plan llrbuf sched gather rr scl crc
 TB_RTL_F     := $(TB_BUILD)/rtl.f
-TB_SV        := $(ROOT)/dv/sva/kpd_top_checker.sv $(TB_DIR)/tb_top.sv
+TB_SV        := $(ROOT)/dv/sva/kpd_top_checker.sv $(ROOT)/dv/sva/kpd_cfg_checker.sv $(TB_DIR)/tb_top.sv
 TB_RTL_SRC   := $(wildcard $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.vh)
 
 # The project's file list (rtl/kpd.f, copied with absolute paths) names the RTL files;
