@@ -142,7 +142,7 @@ and not again. The customer's target is in the third column.
 | The same gap to the project's own floating-point list-8 decoder | 1.0: 0.076, 0.015, 0.024 dB | 0.25 dB | `bler` |
 | Line and branch coverage of the RTL | 99.7 % (1,032 of 1,035), 99.8 % (1,055 of 1,057), all 62 cover points | 90 % | `coverage` |
 | Constrained-random regression, seeds 1 to 500 | 1.0: 500 passed, 0 failed | every seed passes | `regress` |
-| `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,808 passed, 0 failed (the known failures of `doc/known_issues.rst` apart), in 42 minutes through `.ci/run` on a clean clone on an 8-core machine | every check passes | `check` |
+| `make check`, the set that CI runs, engine, `kpd_ceq` and `kpd_ldpc` together | 1,814 passed, 0 failed (the known failures of `doc/known_issues.rst` apart), in 58 minutes through `.ci/run` on a clean clone on an 8-core machine | every check passes | `check` |
 | Worst setup slack at 450 MHz, slow corner, after synthesis of the whole block (netlist; estimate with wires and clock tree) | +63.4 ps; +3 ps | no negative slack | `synth` |
 | Units routed with no unrouted net, no DRC violation and no negative setup or hold slack at WC and BC, 450 MHz | 8 of 8 (worst: 129.9 ps setup at WC in `kpd_llrbuf`, 12.7 ps hold at BC in `kpd_sched`); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` laid out again, the other five from 1.0 | every unit | `pnr` |
 | Routed unit netlists proved equal to their RTL | 8 of 8 (`kpd_scl` at its reduced layout size); `kpd_cfg`, `kpd_plan` and `kpd_llrbuf` again, the other five from 1.0 | every unit | `equiv` |
